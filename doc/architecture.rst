@@ -1,0 +1,166 @@
+Butterfly-DMC microarchitecture
+===============================
+
+This document describes how the controller is built and where its units
+meet. The behaviour at the ports is specified in the interface
+specification, which decides wherever the two differ.
+
+Block diagram
+-------------
+
+::
+
+   axi0..7 ──► bfy_axi_port ──► bfy_addr_map ──┐ accesses
+   (x8)         │  ▲   ▲                        ▼
+                │  │   │              ┌──────────────── bfy_sched ────────────────┐
+                │  │   │              │ bfy_cmd_gen x8 ──► bfy_arbiter ──► DFI cmd │
+                │  │   │              │ bfy_bank_timer x16  bfy_rank_timer         │
+                │  │   │              │ bfy_refresh (init, refresh, MRS replay)    │
+                │  │   │              └─────────────┬──────────────────────────────┘
+                │  │   │                            │ issue bus (per phase)
+                │  │   └── bfy_rdata_path ◄─────────┤◄── dfi_rddata
+                │  └────── bfy_wdata_path ◄─────────┤──► dfi_wrdata
+                │                                   ▼
+                │                             bfy_lat_mon ──► irq
+   apb ──► bfy_apb_bridge ══ CDC ══► bfy_regs ──► configuration to every unit
+
+Clocks and resets
+-----------------
+
+Everything but the APB half of the bridge runs on ``clk``. Both resets are
+released through ``bfy_reset_sync`` in their own domain. The bridge crosses
+one request and one response by a toggle handshake through ``bfy_sync``.
+
+Pipeline and cycle alignment
+----------------------------
+
+The arbiter places commands in internal cycle ``c`` and registers them onto
+the DFI pins, where they appear in cycle ``c + 1``. The *issue bus*
+(``sched_issue``, one ``bfy_issue_t`` per phase) is the registered copy of
+what the DFI command pins carry in the same cycle. Every unit outside the
+arbiter loop uses the issue bus, so "the cycle a command is on DFI" means the
+same cycle everywhere.
+
+Start events (``sched_mon_start``) are high in the start cycle of an access
+as the interface specification defines it. Completion events
+(``wdp_mon_wr_done``, ``rdp_mon_rd_done``) are high in the completion cycle.
+The monitor subtracts cycle stamps and needs no further correction.
+
+Units and their boundaries
+--------------------------
+
+Shared types live in ``bfy_pkg``. Names follow
+``source_destination_meaning`` with a ``_q`` suffix on registered signals.
+
+bfy_sched
+~~~~~~~~~
+
+Parameters ``NUM_REQ_P``, ``NUM_BG_P`` and ``BANKS_PER_BG_P`` size it (8, 4
+and 4 in the product, 2, 2 and 2 in the proofs). Structs keep the full
+package widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``cfg_timing`` (``bfy_timing_t``), ``cfg_mr``, ``cfg_part``, ``cfg_train_en``
+     - in
+     - Configuration from ``bfy_regs``
+   * - ``regs_sched_init_start``
+     - in
+     - One-cycle pulse, already checked legal by ``bfy_regs``
+   * - ``regs_sched_reseq_start``, ``regs_sched_reseq_mrs``
+     - in
+     - Pulse when a drain is released after a reconfiguration, with whether MRS must be replayed
+   * - ``sched_regs_init_done``, ``sched_regs_init_busy``, ``sched_regs_reseq_busy``, ``sched_regs_ref_pending``
+     - out
+     - Status
+   * - ``sched_mon_ref_done``, ``sched_mon_ref_delay``
+     - out
+     - Pulse in the REF cycle with its due-to-REF delay in cycles
+   * - ``sched_regs_idle``
+     - out
+     - No access held in any generator and no command in the FIFO
+   * - ``port_sched_acc_valid``, ``port_sched_acc`` (``bfy_access_t``), ``sched_port_acc_ready``
+     - in, in, out
+     - Access from each port's mapper, per requestor
+   * - ``port_sched_wstage_valid``
+     - in
+     - The port has staged the data of its oldest write access not yet issued
+   * - ``sched_issue`` (``bfy_issue_t`` x 4)
+     - out
+     - Issue bus, aligned with the DFI command pins
+   * - ``sched_mon_start`` (``bfy_start_t`` per requestor)
+     - out
+     - Start event with class, in the start cycle
+   * - DFI command pins, ``dfi_init_start``, ``dfi_init_complete``, ``dfi_train_start``, ``dfi_train_done``
+     - out, in
+     - As in the interface specification
+
+Inside, ``bfy_cmd_gen`` writes its requestor's slot of ``bfy_arbiter``
+(``gen_arb_slot``, a ``bfy_slot_t`` whose ``enter`` bit is high in the
+internal cycle of entry, with the entry phase) and can withdraw it
+(``gen_arb_withdraw``). The arbiter clears a slot when it issues it. Each
+``bfy_bank_timer`` gives, for the next internal cycle, its open row and a
+four-bit vector of DFI phases at which ACT, RD/WR and PRE meet its own
+constraints. ``bfy_rank_timer`` gives the same vectors per bank group for
+ACT, RD and WR against the rank constraints, updated with the commands placed
+in the current cycle, so the arbiter loop holds no counter compare.
+``bfy_refresh`` owns the bus through ``ref_arb_own`` and ``ref_arb_maint``
+(``bfy_maint_t``), tells the generators that a refresh is pending
+(``ref_gen_pending``, with ``ref_gen_due`` high in the due cycle), and waits
+for ``gen_ref_busy`` (a pre-due RD or WR still to issue) to clear. The
+refresh engine times its own sequence (``tXPR``, ``tMRD``, ``tMOD``,
+``tZQinit``, ``tDLLK``, ``tRP`` after PREA and ``tRFC``) with its own
+counters, because it runs one step at a time, and it reads the bank timers'
+PRE vectors before a PREA.
+
+bfy_axi_port and bfy_addr_map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One port and one mapper per requestor. Toward the scheduler they present
+``port_sched_acc_*`` and ``port_sched_wstage_valid``. Toward the write data
+path the port offers ``port_wdp_wstage`` (``bfy_wstage_t``: the staged line
+and its DFI mask) and advances on ``wdp_port_wstage_take``. It learns that a
+write line's data has left on ``wdp_port_wr_done`` and that a read line has
+arrived on ``rdp_port_rline`` (``bfy_rline_t``, shared by all ports,
+selected by ``req``). It reports ``port_regs_idle`` when no accepted access
+still needs DRAM, and takes ``regs_port_open``, ``regs_port_drain`` and
+``cfg_part`` from the register file.
+
+bfy_wdata_path, bfy_rdata_path and bfy_lat_mon
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write path watches the issue bus for WR, takes the requestor's staged
+line in the following cycle (``wdp_port_wstage_take``), and schedules
+``dfi_wrdata_en`` and ``dfi_wrdata`` from ``cfg_dfi_timing``. The read path
+watches for RD, pushes a tag with its expected data clock into a FIFO, and
+matches ``dfi_rddata_valid`` against the head. Both report completions to
+the monitor and the ports, and errors to the register file
+(``rdp_regs_rd_missing``, ``rdp_regs_rd_stray``). Both report
+``*_regs_idle``.
+
+The monitor keeps, per requestor and direction, a FIFO of start stamps and
+classes, because each direction completes in start order. It compares the
+age of each head with its bound every cycle.
+
+bfy_apb_bridge and bfy_regs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge turns one APB transfer into a request toggle into the core
+domain and waits for the response toggle. The core side performs the access
+exactly once per request toggle. The register file checks every write
+(range, drain-only, partition rules, init start) and returns the error with
+the response. It drives the configuration, ``regs_port_open`` and
+``regs_port_drain``, and the interrupt.
+
+Timing budget
+-------------
+
+At the ASAP7 slow corner a 32-bit add stage takes about 1.1 ns of the
+2.727 ns cycle. The arbiter loop (candidate selection, placement table and
+the rank timer's next-cycle vectors) is the critical path. The bank and rank
+timers keep remaining-clock down-counters and turn them into phase vectors
+one cycle ahead.
