@@ -1,0 +1,381 @@
+"""Butterfly-DMC worst-case latency bound calculator.
+
+The bound follows the single-request analysis of "Worst Case Analysis of DRAM
+Latency in Multi-Requestor Systems" (Wu, Krish, Pellizzoni): the latency of
+an access splits into arrival to column command, which depends on the state
+of its bank (PRE, ACT, tRP, tRCD, tRAS, tRC and the other requestors' ACTs
+under tRRD and tFAW), and column command to data, which is worst when the
+other requestors alternate reads and writes (tRTW, tWTR, tCCD). Each
+interfering requestor delays a command of the requestor under analysis at
+most once per command type, because it holds at most one command in the
+global FIFO and a younger command never passes an older one of its type.
+
+The calculator extends the analysis with the controller's own rules, as the
+interface specification states them:
+
+* latency runs from the start cycle to the completion cycle, in cycles;
+* a command enters the FIFO no earlier than 4 (d + 2), two cycles after the
+  requestor's previous command or the start (front end), and data completes
+  a fixed number of clocks after RD or WR (back end);
+* at most one ACT, one RD or WR and one PRE issue per cycle, a candidate
+  that finds its phase taken by an older candidate moves to a later phase,
+  and a second PRE waits for the next cycle;
+* refresh: at most one refresh falls into a bound; its drain, PREA, tRP,
+  REF and tRFC are counted, and the refresh's PREA replaces the victim's own
+  precharge where that is the worse case;
+* bank groups: every gap between two commands of the chain is taken at its
+  _L value, because the order of the interfering commands is not known and
+  consecutive ones may share a bank group; the _S values can only shorten a
+  gap, so they do not enter the bound.
+
+All times below are DRAM clocks (nCK) relative to clock 4 S, where S is the
+start cycle, unless a name ends in _cyc.
+"""
+
+import itertools
+
+NUM_REQ = 8
+NUM_CLASS = 4
+BOUND_MAX = 0xFFFF
+T_RRD_S_MIN = 4
+CLASS_NAMES = ("open read", "closed read", "open write", "closed write")
+
+
+def _round_up4(clock):
+    return -(-clock // 4) * 4
+
+
+def _cycle(clock):
+    return clock // 4
+
+
+class Terms:
+    """Named intermediate values of one bound, for reports and tests."""
+
+    def __init__(self):
+        self.values = {}
+
+    def __setitem__(self, name, value):
+        self.values[name] = value
+
+    def __getitem__(self, name):
+        return self.values[name]
+
+    def __repr__(self):
+        return ", ".join(f"{name} {value}" for name, value in self.values.items())
+
+
+class BoundCalculator:
+    """Bounds for one parameter set and partition table.
+
+    params: an object with the specification's timing and DFI names as
+    attributes (CL, CWL, tRCD, ..., tphy_wrlat, ...). part: 8 bank masks.
+    """
+
+    def __init__(self, params, part=None):
+        self.p = params
+        self.part = list(part if part is not None else params.part)
+        self.active = [req for req in range(NUM_REQ) if self.part[req]]
+
+    # gaps between column commands
+
+    def gap(self, first, second):
+        """Longest legal gap from a column command of type first to one of type second ('R' or 'W').
+
+        W to R is write latency plus burst plus tWTR_L (the spec's CWL + 4 +
+        tWTR), R to W is tRTW, and a repeat of one type is tCCD_L. tCCD_L is
+        the floor of every gap.
+        """
+        p = self.p
+        if first == "W" and second == "R":
+            return max(p.CWL + 4 + p.tWTR_L, p.tCCD_L)
+        if first == "R" and second == "W":
+            return max(p.tRTW, p.tCCD_L)
+        return p.tCCD_L
+
+    def chain(self, links, last):
+        """Longest chain of column commands with the given number of links ending in type last.
+
+        The longest sum of adjacent gaps bounds the issue time of the last
+        command, because every non-adjacent constraint (W to a later R,
+        R to a later W, any to a later one of its type) is covered by the
+        sum of the gaps between them.
+        """
+        best = {"R": 0, "W": 0}
+        for _ in range(links):
+            best = {kind: max(best[before] + self.gap(before, kind) for before in "RW") for kind in "RW"}
+        return best[last]
+
+    def chain_sequences(self, links):
+        """Every type sequence of links + 1 column commands, with their issue times from 0."""
+        for kinds in itertools.product("RW", repeat=links + 1):
+            times = [0]
+            for before, kind in zip(kinds, kinds[1:]):
+                times.append(times[-1] + self.gap(before, kind))
+            yield kinds, times
+
+    def column_wait(self, entry, older, interferers, last, history=True):
+        """Issue clock of a column command entering the FIFO at entry.
+
+        older: most older RD or WR in the FIFO at entry (one per interfering
+        requestor). The last column command before entry is placed at
+        entry - 1 with the worst type (history). Every older ACT or PRE can
+        take the victim chain's phase once, one clock each (interferers minus
+        the older column commands). The worst split is searched.
+        """
+        worst = 0
+        for count in range(older + 1):
+            collisions = interferers - count
+            if history:
+                issue = entry - 1 + self.chain(count + 1, last) + collisions
+            elif count == 0:
+                issue = entry + collisions
+            else:
+                issue = entry - 1 + self.chain(count, last) + collisions
+            worst = max(worst, issue)
+        return worst
+
+    # activates
+
+    def act_race(self, entry, older, history_end):
+        """Issue clock of an ACT that enters at entry behind 'older' older ACTs.
+
+        The four ACTs before it are as late as any legal history allows: the
+        last at history_end, each earlier one T_RRD_S_MIN before it (the
+        smallest tRRD_S the registers accept, so the assumed history is never
+        earlier than a real one). Each later ACT waits tRRD_L after the
+        previous one and tFAW after the fourth-last one.
+        """
+        p = self.p
+        times = [history_end - 3 * T_RRD_S_MIN, history_end - 2 * T_RRD_S_MIN,
+                 history_end - T_RRD_S_MIN, history_end]
+        for _ in range(older + 1):
+            times.append(max(entry, times[-1] + p.tRRD_L, times[-4] + p.tFAW))
+        return times[-1]
+
+    def act_wait(self, entry, interferers):
+        """Worst ACT issue over the split between older ACTs and older PRE or column commands."""
+        worst = 0
+        for older in range(interferers + 1):
+            worst = max(worst, self.act_race(entry, older, entry - 1) + interferers - older)
+        return worst
+
+    # front end and back end
+
+    @staticmethod
+    def front():
+        """Earliest entry of the first command after the start: 4 (S + 2)."""
+        return 8
+
+    def data_delay(self, write):
+        """Clocks from RD or WR to the last data clock, whose cycle is the completion cycle."""
+        p = self.p
+        if write:
+            return p.tphy_wrlat + p.tphy_wrdata + 3
+        return p.trddata_en + p.tphy_rdlat + 3
+
+    def pre_entry(self):
+        """Entry of the victim's PRE.
+
+        The victim's previous RD or WR issued at clock 3 at the latest, so its
+        write recovery (WR + CWL + 4 + tWR), tRTP and the tRAS of the ACT that
+        preceded it by tRCD or more can all hold the PRE back.
+        """
+        p = self.p
+        return max(self.front(), 3 + p.CWL + 4 + p.tWR, 3 + p.tRTP, 3 - p.tRCD + p.tRAS)
+
+    def pre_issue(self, entry, interferers):
+        """Issue clock of a PRE entering at entry behind at most one older PRE per interferer.
+
+        One PRE issues per cycle. A candidate PRE whose only legal phases in
+        its entry cycle (2 and 3) are taken by older ACT and column candidates
+        loses that cycle. In a later cycle two phases at most are taken, so the
+        PRE lands at phase 2 at the latest.
+        """
+        cycle = _cycle(entry)
+        phase = entry % 4
+        lost = 1 if phase >= 2 else 0
+        if interferers + lost == 0:
+            return 4 * cycle + min(3, phase + 2)
+        return 4 * (cycle + interferers + lost) + 2
+
+    # one class at a time
+
+    def open_bound(self, req, write, terms=None):
+        """Row hit: the RD or WR enters at 4 (S + 2) and waits for the column chain, then data."""
+        kind = "W" if write else "R"
+        interferers = len(self.active) - 1
+        entry = self.front()
+        issue = self.column_wait(entry, interferers, interferers, kind)
+        done = issue + self.data_delay(write)
+        if terms is not None:
+            terms["cas_entry"] = entry
+            terms["cas_issue"] = issue
+            terms["done_clock"] = done
+        return _cycle(done)
+
+    def closed_path(self, write, terms=None):
+        """Closed access without refresh: PRE, ACT and RD or WR, each behind one command per interferer."""
+        p = self.p
+        kind = "W" if write else "R"
+        interferers = len(self.active) - 1
+
+        pre_entry = self.pre_entry()
+        pre = self.pre_issue(pre_entry, interferers)
+        act_entry = max(pre + p.tRP, 4 * (_cycle(pre) + 2), 3 - p.tRCD + p.tRC)
+        act = self.act_wait(act_entry, interferers)
+        cas_entry = max(act + p.tRCD, 4 * (_cycle(act) + 2))
+        cas = self.column_wait(cas_entry, interferers, interferers, kind)
+        done = cas + self.data_delay(write)
+        if terms is not None:
+            terms["pre_entry"] = pre_entry
+            terms["pre_issue"] = pre
+            terms["act_entry"] = act_entry
+            terms["act_issue"] = act
+            terms["cas_entry"] = cas_entry
+            terms["cas_issue"] = cas
+            terms["done_clock"] = done
+        return {"pre": pre, "act": act, "cas": cas, "done": done}
+
+    def refresh_block(self, interferers, terms=None):
+        """Clocks from the due cycle to the end of tRFC, relative to clock 4 D.
+
+        Drain: every other requestor may hold one RD or WR of an access that
+        started before the due cycle. The last of them enters by ACT (at
+        clock -1 at the latest) + tRCD, or 4 (D + 1) for an access that
+        started in cycle D - 1. They issue as a column chain with no ACT or
+        PRE between them. PREA then waits for a later cycle, tRAS of the last
+        ACT, tRTP of every RD and write recovery of every WR; REF follows
+        tRP later at phase 0, and tRFC after it the bus is free again.
+        """
+        p = self.p
+        recovery = {"R": p.tRTP, "W": p.CWL + 4 + p.tWR}
+        drain_entry = max(-1 + p.tRCD, 4)
+        floor = max(0, -1 + p.tRAS, -1 + recovery["W"], -1 + recovery["R"])
+        worst = None
+        for count in range(interferers + 1):
+            if count == 0:
+                prea = _round_up4(floor)
+                candidates = [(prea, None)]
+            else:
+                candidates = []
+                for kinds, times in self.chain_sequences(count):
+                    base = drain_entry - 1
+                    issue = [base + time for time in times]
+                    last = issue[-1]
+                    need = max(floor, 4 * (_cycle(last) + 1))
+                    need = max([need] + [time + recovery[kind] for kind, time in zip(kinds, issue)])
+                    candidates.append((_round_up4(need), (count, "".join(kinds[1:]), last)))
+            for prea, drain in candidates:
+                ref = _round_up4(prea + p.tRP)
+                end = ref + p.tRFC
+                if worst is None or end > worst[0]:
+                    worst = (end, prea, ref, drain)
+        end, prea, ref, drain = worst
+        if terms is not None:
+            terms["drain"] = drain
+            terms["prea_clock"] = prea
+            terms["ref_clock"] = ref
+            terms["refresh_end"] = end
+        return end
+
+    def after_refresh(self, req, write, block_end, terms=None):
+        """From the end of tRFC to completion, relative to clock 4 D.
+
+        Every bank is idle, so every waiting requestor's ACT enters at the
+        end of tRFC with the same age, and the requestors of lower index go
+        first. Their RD or WR commands are then the only older ones. The
+        ACTs of requestors of higher index are older than the victim's RD or
+        WR and can take its phase once each.
+        """
+        p = self.p
+        kind = "W" if write else "R"
+        interferers = len(self.active) - 1
+        lower = len([other for other in self.active if other < req])
+        act = self.act_race(block_end, lower, -1)
+        cas_entry = max(act + p.tRCD, 4 * (_cycle(act) + 2))
+        cas = self.column_wait(cas_entry, lower, interferers, kind, history=lower > 0)
+        done = cas + self.data_delay(write)
+        if terms is not None:
+            terms["post_act"] = act
+            terms["post_cas_entry"] = cas_entry
+            terms["post_cas"] = cas
+            terms["post_done"] = done
+        return done
+
+    def closed_bound(self, req, write, terms=None):
+        """Worst of a closed access without refresh and with one refresh.
+
+        With refresh, the due cycle D can fall anywhere before the victim's
+        ACT issues (a later refresh only drains the victim's own RD or WR,
+        which the no-refresh chain already covers). If D comes before the
+        victim's PRE, the refresh's PREA replaces that PRE and the victim
+        loses only the time up to D; if D comes after the PRE and before the
+        ACT, the victim has paid its own PRE and tRP and loses its ACT as
+        well. The latter is the worse case, so D is placed in the cycle in
+        which the victim's ACT would have issued at the latest.
+        """
+        path = self.closed_path(write, terms)
+        plain = _cycle(path["done"])
+
+        interferers = len(self.active) - 1
+        block_end = self.refresh_block(interferers, terms)
+        done = self.after_refresh(req, write, block_end, terms)
+        due_after_pre = _cycle(path["act"])
+        due_before_pre = _cycle(path["pre"])
+        with_refresh = due_after_pre + _cycle(done)
+        prea_replaces_pre = due_before_pre + _cycle(done)
+        if terms is not None:
+            terms["no_refresh_cyc"] = plain
+            terms["due_cyc"] = due_after_pre
+            terms["refresh_after_pre_cyc"] = with_refresh
+            terms["refresh_before_pre_cyc"] = prea_replaces_pre
+        return max(plain, with_refresh, prea_replaces_pre)
+
+    def bound(self, req, klass, terms=None):
+        if req not in self.active:
+            return BOUND_MAX
+        write = klass >= 2
+        if klass % 2 == 0:
+            value = self.open_bound(req, write, terms)
+        else:
+            value = self.closed_bound(req, write, terms)
+        return min(value, BOUND_MAX)
+
+    def table(self):
+        """BOUND[r][k] for every requestor and class."""
+        return [[self.bound(req, klass) for klass in range(NUM_CLASS)] for req in range(NUM_REQ)]
+
+    def valid(self):
+        """Every bound covers at most one refresh only while it is below tREFI / 4 cycles."""
+        limit = self.p.tREFI // 4
+        return all(value < limit for row in self.table() for value in row if value != BOUND_MAX)
+
+
+def bounds(params, part=None):
+    return BoundCalculator(params, part).table()
+
+
+def main():
+    import argparse
+    import os
+    import sys
+
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    from env import params as param_sets
+
+    parser = argparse.ArgumentParser(description="Print the BOUND register values of a parameter set")
+    parser.add_argument("sets", nargs="*", default=param_sets.ALL_SETS)
+    args = parser.parse_args()
+    for name in args.sets:
+        params = param_sets.load(name)
+        calc = BoundCalculator(params)
+        print(f"{name}: bounds in cycles, classes {', '.join(CLASS_NAMES)}")
+        for req, row in enumerate(calc.table()):
+            print(f"  requestor {req}: " + " ".join(f"{value:5d}" for value in row))
+        if not calc.valid():
+            print(f"  {name}: a bound reaches tREFI / 4 cycles, so it may cover two refreshes")
+
+
+if __name__ == "__main__":
+    main()
