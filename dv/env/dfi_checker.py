@@ -15,7 +15,10 @@ API
         "init_complete" (first cycle dfi_init_complete is high),
         "reset_n_rise", "reset_n_fall", "cke_rise", "train_start",
         "train_done", "init_done" (STATUS.INIT_DONE set, cycle T0; pass
-        phase=slack for a window of T0 to T0 + slack cycles).
+        phase=slack for a window of T0 to T0 + slack cycles). Without an
+        "init_done" event, T0 is taken as 1 to 4 cycles after the
+        cycle dfi_train_done is first high, or after the tZQinit and tDLLK
+        waits when training is off.
     set_params(params), set_partition(part), set_train_en(flag)
         Reconfiguration while drained. New MRS values are expected from then on.
     finish(cycle)
@@ -28,6 +31,9 @@ INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 MAINTENANCE = ("PREA", "REF", "MRS", "ZQCL")
 MAX_STORED_ERRORS = 50
 NEVER = -(10**12)
+
+# STATUS.INIT_DONE is not visible on DFI, so T0 is taken as a window this many cycles wide.
+T0_SLACK = 3
 
 
 class DfiChecker:
@@ -192,19 +198,24 @@ class DfiChecker:
         elif name == "train_done":
             if self.init_phase != "training":
                 self._error(clock, "dfi_train_done seen with no training requested")
+            else:
+                self._start_running(cycle + 1, cycle + 1 + T0_SLACK)
         elif name == "init_done":
             if self.init_phase not in ("zq_wait", "training"):
                 self._error(clock, f"initialization done during step {self.init_phase}")
             elif self.zqcl_clock is not None:
                 self._need(4 * (cycle + phase), self.zqcl_clock + self.params.tZQinit, "init done after ZQCL + tZQinit")
                 self._need(4 * (cycle + phase), self.mr0_dll_reset + self.params.tDLLK, "init done after MR0 + tDLLK")
-            self.t0_low = cycle
-            self.t0_high = cycle + phase
-            self.refs_done = 0
-            self.init_phase = "running"
-            self.stats["init_sequences"] += 1
+            self._start_running(cycle, cycle + phase)
         else:
             raise ValueError(f"unknown event {name}")
+
+    def _start_running(self, low, high):
+        self.t0_low = low
+        self.t0_high = high
+        self.refs_done = 0
+        self.init_phase = "running"
+        self.stats["init_sequences"] += 1
 
     @staticmethod
     def _phase0_at_or_after(clock):
@@ -287,6 +298,9 @@ class DfiChecker:
             else:
                 self.zqcl_clock = clock
                 self.init_phase = "zq_wait"
+                if not self.train_en:
+                    ready = max(clock + self.params.tZQinit, self.mr0_dll_reset + self.params.tDLLK)
+                    self._start_running(-(-ready // 4), -(-ready // 4) + T0_SLACK)
             return
         if self.init_phase in ("zq_wait", "training"):
             self._error(clock, f"{name} before initialization was done")

@@ -12,10 +12,14 @@ API
         of 8 bank masks), p.name. p.copy(**changes) returns a changed copy
         (keyword names as above, plus mr= and part=). p.register_writes()
         lists (register name, value) in programming order.
+    SetName, SETS
+        The three sets of the tests as an enum, so that parametrized cocotb
+        tests carry short names (set_name=jedec, cl22, short).
     TIMING_NAMES, DFI_NAMES, RESET_PART
 """
 
 import copy as _copy
+import enum
 import json
 import os
 
@@ -157,6 +161,8 @@ def reset_params():
 
 
 def load(name_or_path):
+    if isinstance(name_or_path, SetName):
+        name_or_path = name_or_path.value
     path = name_or_path
     if not os.path.exists(path):
         path = os.path.join(CASES_DIR, name_or_path if name_or_path.endswith(".json") else name_or_path + ".json")
@@ -172,3 +178,12 @@ def load(name_or_path):
 
 
 ALL_SETS = ["ddr4_2933_jedec", "ddr4_2933_cl22", "short_timing"]
+
+
+class SetName(enum.Enum):
+    jedec = "ddr4_2933_jedec"
+    cl22 = "ddr4_2933_cl22"
+    short = "short_timing"
+
+
+SETS = list(SetName)

@@ -16,7 +16,8 @@ API
         returns (data, mask) of that phase, and handshake(init_start,
         train_start) -> (init_complete, train_done).
         dram_reset() on dfi_reset_n low.
-        Fault hooks: drop_reads(count=1), delay_reads(clocks, count=1).
+        Fault hooks: drop_reads(count=1), delay_reads(clocks, count=1);
+        on_fault(clock, bank, row, col_burst) is called for each RD hit.
         read_line(bank, row, col_burst) -> bytes, line(...) for the stored
         value only (None when never written). errors, stats, report(),
         assert_clean(). cl and cwl as currently set by MRS.
@@ -117,6 +118,7 @@ class DramRank:
         self.drop_count = 0
         self.delay_count = 0
         self.delay_clocks = 0
+        self.on_fault = None
 
         self.init_count = 0
         self.train_count = 0
@@ -126,8 +128,9 @@ class DramRank:
     # state
 
     def dram_reset(self):
+        # Read data already in the PHY pipeline still returns after a controller reset.
         self.open_row = [None] * 16
-        self.read_out = {}
+        self.read_out = getattr(self, "read_out", {})
         self.rddata_en_expected = set()
         self.wrdata_en_expected = set()
         self.write_in = {}
@@ -216,12 +219,16 @@ class DramRank:
         if self.drop_count:
             self.drop_count -= 1
             self.stats["dropped"] += 1
+            if self.on_fault:
+                self.on_fault(clock, bank, row, col_burst)
             return
         first = clock + self.cl + self.read_offset
         if self.delay_count:
             self.delay_count -= 1
             self.stats["delayed"] += 1
             first += self.delay_clocks
+            if self.on_fault:
+                self.on_fault(clock, bank, row, col_burst)
         data = self.read_line(bank, row, col_burst) if row is not None else bytes(LINE_BYTES)
         for k in range(4):
             if first + k in self.read_out:
@@ -324,13 +331,16 @@ class PhyModel:
         self._train_done = 0
         self._rddata_driven = False
 
-    def start(self):
-        import cocotb
-
+    def prepare(self):
         self.dut.dfi_rddata.value = 0
         self.dut.dfi_rddata_valid.value = 0
         self.dut.dfi_init_complete.value = 0
         self.dut.dfi_train_done.value = 0
+
+    def start(self):
+        import cocotb
+
+        self.prepare()
         self._task = cocotb.start_soon(self._run())
         return self._task
 
@@ -376,65 +386,68 @@ class PhyModel:
     async def _run(self):
         from cocotb.triggers import FallingEdge
 
-        dut = self.dut
-        rank = self.rank
         while True:
             await FallingEdge(self.clock)
-            self.cycle += 1
-            cycle = self.cycle
-            reset_n, cke, init_start, train_start = self._signals()
+            self.step()
 
-            cs_n = int(dut.dfi_cs_n.value)
-            if cs_n != 0xF:
-                act_n = int(dut.dfi_act_n.value)
-                address = int(dut.dfi_address.value)
-                bg = int(dut.dfi_bg.value)
-                bank = int(dut.dfi_bank.value)
-                for phase in range(4):
-                    if (cs_n >> phase) & 1:
-                        continue
-                    command = decode(
-                        (act_n >> phase) & 1,
-                        (address >> (18 * phase)) & 0x3FFFF,
-                        (bg >> (2 * phase)) & 3,
-                        (bank >> (2 * phase)) & 3,
-                    )
-                    clock = 4 * cycle + phase
-                    self.command_count += 1
-                    if not (reset_n >> phase) & 1 or not (cke >> phase) & 1:
-                        rank._error(clock, f"{command['cmd']} with DRAM reset asserted or CKE low")
-                    rank.command(clock, command)
-                    for listener in self.listeners:
-                        listener(cycle, phase, command)
+    def step(self):
+        dut = self.dut
+        rank = self.rank
+        self.cycle += 1
+        cycle = self.cycle
+        reset_n, cke, init_start, train_start = self._signals()
 
-            wrdata_en = int(dut.dfi_wrdata_en.value)
-            rddata_en = int(dut.dfi_rddata_en.value)
-            cache = {}
+        cs_n = int(dut.dfi_cs_n.value)
+        if cs_n != 0xF:
+            act_n = int(dut.dfi_act_n.value)
+            address = int(dut.dfi_address.value)
+            bg = int(dut.dfi_bg.value)
+            bank = int(dut.dfi_bank.value)
+            for phase in range(4):
+                if (cs_n >> phase) & 1:
+                    continue
+                command = decode(
+                    (act_n >> phase) & 1,
+                    (address >> (18 * phase)) & 0x3FFFF,
+                    (bg >> (2 * phase)) & 3,
+                    (bank >> (2 * phase)) & 3,
+                )
+                clock = 4 * cycle + phase
+                self.command_count += 1
+                if not (reset_n >> phase) & 1 or not (cke >> phase) & 1:
+                    rank._error(clock, f"{command['cmd']} with DRAM reset asserted or CKE low")
+                rank.command(clock, command)
+                for listener in self.listeners:
+                    listener(cycle, phase, command)
 
-            def get_wrdata(phase):
-                if not cache:
-                    cache["data"] = int(dut.dfi_wrdata.value)
-                    cache["mask"] = int(dut.dfi_wrdata_mask.value)
-                data = (cache["data"] >> (128 * phase)) & ((1 << 128) - 1)
-                mask = (cache["mask"] >> (16 * phase)) & 0xFFFF
-                return data, mask
+        wrdata_en = int(dut.dfi_wrdata_en.value)
+        rddata_en = int(dut.dfi_rddata_en.value)
+        cache = {}
 
-            rddata, valid = rank.data_cycle(cycle, wrdata_en, rddata_en, get_wrdata)
-            if valid or self._rddata_driven:
-                dut.dfi_rddata.value = rddata[0] | rddata[1] << 128 | rddata[2] << 256 | rddata[3] << 384
-                dut.dfi_rddata_valid.value = valid
-                self._rddata_driven = bool(valid)
+        def get_wrdata(phase):
+            if not cache:
+                cache["data"] = int(dut.dfi_wrdata.value)
+                cache["mask"] = int(dut.dfi_wrdata_mask.value)
+            data = (cache["data"] >> (128 * phase)) & ((1 << 128) - 1)
+            mask = (cache["mask"] >> (16 * phase)) & 0xFFFF
+            return data, mask
 
-            init_complete, train_done = rank.handshake(init_start, train_start)
-            if init_start and init_complete and not self._last.get("seen_complete"):
-                self._event("init_complete")
-            self._last["seen_complete"] = init_start and init_complete
-            if train_start and train_done and not self._last.get("seen_train"):
-                self._event("train_done")
-            self._last["seen_train"] = train_start and train_done
-            if init_complete != self._init_complete:
-                dut.dfi_init_complete.value = init_complete
-                self._init_complete = init_complete
-            if train_done != self._train_done:
-                dut.dfi_train_done.value = train_done
-                self._train_done = train_done
+        rddata, valid = rank.data_cycle(cycle, wrdata_en, rddata_en, get_wrdata)
+        if valid or self._rddata_driven:
+            dut.dfi_rddata.value = rddata[0] | rddata[1] << 128 | rddata[2] << 256 | rddata[3] << 384
+            dut.dfi_rddata_valid.value = valid
+            self._rddata_driven = bool(valid)
+
+        init_complete, train_done = rank.handshake(init_start, train_start)
+        if init_start and init_complete and not self._last.get("seen_complete"):
+            self._event("init_complete")
+        self._last["seen_complete"] = init_start and init_complete
+        if train_start and train_done and not self._last.get("seen_train"):
+            self._event("train_done")
+        self._last["seen_train"] = train_start and train_done
+        if init_complete != self._init_complete:
+            dut.dfi_init_complete.value = init_complete
+            self._init_complete = init_complete
+        if train_done != self._train_done:
+            dut.dfi_train_done.value = train_done
+            self._train_done = train_done

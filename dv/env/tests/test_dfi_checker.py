@@ -60,7 +60,6 @@ class Stream:
             (cke_rise if cke_rise is not None else self.cke_rise, "cke_rise", 0),
             (train_start if train_start is not None else self.train_start, "train_start", 0),
             (self.train_done, "train_done", 0),
-            (self.t0, "init_done", 0),
         ]
         order = mr_order or [m for _, m in self.mrs_clocks]
         values = dict(enumerate(p.mr))
@@ -322,7 +321,7 @@ def test_refresh_schedule():
     assert checker.stats["refreshes"] == 1
 
     print("refresh never issued")
-    expect_fault(legal(p).run(finish=due + p.tREFI // 4), "not issued")
+    expect_fault(legal(p).run(finish=due + p.tREFI // 4 + 10), "not issued")
 
     print("refresh ahead of its due cycle")
     expect_fault(legal(p).add(prea - 40, command("PREA")).add(ref - 40, command("REF")).run(), "before its due cycle")
