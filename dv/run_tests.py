@@ -18,6 +18,7 @@ KNOWN_ISSUES = os.path.join(TESTS_DIR, "known_issues.txt")
 TOPLEVEL = "bfy_dmc_top"
 SEED = 20260101
 MODULE_TIMEOUT_S = 1500
+CLK_PERIOD_PS = 2728
 
 
 def read_file_list(path, seen=None):
@@ -117,7 +118,11 @@ def run_module(module, build_dir, toplevel, testcase=None):
             name = f"{module}.{case.get('name')}"
             failed = case.find("failure") is not None or case.find("error") is not None
             skipped = case.find("skipped") is not None
-            outcomes.append((name, "fail" if failed or skipped else "pass", "skipped" if skipped else ""))
+            sim_ns = float(case.get("sim_time_ns", "0") or 0)
+            note = f"{int(sim_ns * 1000 / CLK_PERIOD_PS)} cycles"
+            if skipped:
+                note += ", skipped"
+            outcomes.append((name, "fail" if failed or skipped else "pass", note))
     if timed_out:
         outcomes.append((f"{module}", "fail", f"wall-clock time-out after {MODULE_TIMEOUT_S} s"))
     elif not outcomes:
@@ -171,6 +176,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 2, 8))
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "top"))
     parser.add_argument("--file-list", default=os.path.join(ROOT, "rtl", "bfy_dmc.f"))
+    parser.add_argument("--sva-list", default=os.path.join(ROOT, "rtl", "bfy_dmc_sva.f"),
+                        help="checker modules bound into the design, compiled when the list exists")
     parser.add_argument("--toplevel", default=TOPLEVEL)
     parser.add_argument("--no-unit", action="store_true", help="skip the environment unit tests")
     parser.add_argument("--simulate", default=None, help=argparse.SUPPRESS)
@@ -196,6 +203,13 @@ def main():
         outcomes.append(("build", "fail", f"file list {os.path.relpath(args.file_list, ROOT)} not found"))
     else:
         sources, includes = read_file_list(args.file_list)
+        if os.path.exists(args.sva_list):
+            more, more_includes = read_file_list(args.sva_list)
+            sources += [path for path in more if path not in sources]
+            includes += more_includes
+            print(f"checker list {os.path.relpath(args.sva_list, ROOT)} included", flush=True)
+        else:
+            print(f"checker list {os.path.relpath(args.sva_list, ROOT)} not present, design assertions only", flush=True)
         try:
             build(build_dir, sources, includes, args.toplevel)
         except Exception as error:  # noqa: BLE001
