@@ -368,19 +368,23 @@ module bfy_arbiter
           mr_value: ref_arb_maint.mr_value
       };
 
-  // drive each phase from the command that took it
+  // Drive each phase from the command that took it. The takers are
+  // exclusive (maintenance closes the FIFO), so a flat AND-OR replaces a
+  // priority chain on the loop into the rank timer.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
+      arb_rank_place[p] = '0;
       if (ref_arb_maint.valid && (ref_arb_maint.phase == PHASE_W'(p))) begin
-        arb_rank_place[p] = maint_issue;
-      end else if (take.act[p]) begin
-        arb_rank_place[p] = act_issue;
-      end else if (take.rdwr[p]) begin
-        arb_rank_place[p] = rdwr_issue;
-      end else if (take.pre[p]) begin
-        arb_rank_place[p] = pre_issue;
-      end else begin
-        arb_rank_place[p] = '0;
+        arb_rank_place[p] = arb_rank_place[p] | maint_issue;
+      end
+      if (take.act[p]) begin
+        arb_rank_place[p] = arb_rank_place[p] | act_issue;
+      end
+      if (take.rdwr[p]) begin
+        arb_rank_place[p] = arb_rank_place[p] | rdwr_issue;
+      end
+      if (take.pre[p]) begin
+        arb_rank_place[p] = arb_rank_place[p] | pre_issue;
       end
     end
   end

@@ -66,6 +66,7 @@ class ArbiterModel:
     cycle: int = 0
     slots: list = field(default_factory=list)
     history: list = field(default_factory=list)
+    displaced: int = 0
 
     def __post_init__(self):
         self.slots = [None] * self.num_req
@@ -140,6 +141,10 @@ class ArbiterModel:
                 if kind:
                     candidates.append(kind[0])
             for entry in sorted(candidates, key=Entry.age):
+                legal = [q for q in range(NUM_PHASE)
+                         if self.legal(entry, base + q, placed_now)]
+                if legal and phases[legal[0]] is not None:
+                    self.displaced += 1
                 for q in range(NUM_PHASE):
                     if phases[q] is None and self.legal(entry, base + q, placed_now):
                         phases[q] = entry.command

@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Build the arbiter harness in Verilator and run its cocotb tests."""
+"""Build the arbiter harness in Verilator and run its cocotb tests.
+
+The product size (8 requestors, 4 bank groups) runs every test. The proof
+size (2 requestors, 2 bank groups) runs the random tests only, because the
+directed cases name requestors and banks that exist only at product size.
+"""
 
 import sys
 from pathlib import Path
@@ -20,6 +25,47 @@ SOURCES = [
     HERE / "bfy_arbiter_harness.sv",
 ]
 
+RANDOM_TESTS = [
+    "random_reset_timing",
+    "random_short_timing",
+    "random_long_timing",
+    "random_skewed_timing",
+]
+
+BUILDS = [
+    ("product", 8, 4, None),
+    ("proof", 2, 2, RANDOM_TESTS),
+]
+
+
+def run_build(name, num_req, num_bg, testcases):
+    build_dir = BUILD / name
+    runner = get_runner("verilator")
+    print(f"arbiter: building {name} size, {num_req} requestors, {num_bg} bank groups",
+          flush=True)
+    runner.build(
+        sources=SOURCES,
+        hdl_toplevel="bfy_arbiter_harness",
+        build_dir=build_dir,
+        parameters={"NUM_REQ_P": num_req, "NUM_BG_P": num_bg},
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"],
+        always=True,
+    )
+    print(f"arbiter: running {name} size tests", flush=True)
+    results = runner.test(
+        test_module="test_arbiter",
+        hdl_toplevel="bfy_arbiter_harness",
+        build_dir=build_dir,
+        test_dir=HERE,
+        testcase=testcases,
+        results_xml=str(build_dir / "results.xml"),
+        extra_env={"PYTHONPATH": str(HERE), "ARB_NUM_REQ": str(num_req),
+                   "ARB_NUM_BG": str(num_bg)},
+    )
+    total, failed = get_results(results)
+    print(f"arbiter: {name} size, {total - failed} passed, {failed} failed", flush=True)
+    return total, failed
+
 
 def main() -> int:
     missing = [str(path) for path in SOURCES if not path.exists()]
@@ -27,27 +73,22 @@ def main() -> int:
         print("arbiter: missing sources " + ", ".join(missing), flush=True)
         print("0 passed, 1 failed")
         return 1
-    runner = get_runner("verilator")
-    print("arbiter: building harness with assertions", flush=True)
-    runner.build(
-        sources=SOURCES,
-        hdl_toplevel="bfy_arbiter_harness",
-        build_dir=BUILD,
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"],
-        always=True,
-    )
-    print("arbiter: running tests", flush=True)
-    results = runner.test(
-        test_module="test_arbiter",
-        hdl_toplevel="bfy_arbiter_harness",
-        build_dir=BUILD,
-        test_dir=HERE,
-        results_xml=str(BUILD / "results.xml"),
-        extra_env={"PYTHONPATH": str(HERE)},
-    )
-    total, failed = get_results(results)
-    print(f"{total - failed} passed, {failed} failed")
-    return 1 if failed or total == 0 else 0
+    passed = 0
+    failed = 0
+    broken = False
+    for name, num_req, num_bg, testcases in BUILDS:
+        try:
+            total, fails = run_build(name, num_req, num_bg, testcases)
+        except Exception as error:  # a build or simulator crash counts as a failure
+            print(f"arbiter: {name} size did not run: {error}", flush=True)
+            failed += 1
+            broken = True
+            continue
+        passed += total - fails
+        failed += fails
+        broken = broken or total == 0
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or broken else 0
 
 
 if __name__ == "__main__":

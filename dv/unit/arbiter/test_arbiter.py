@@ -1,5 +1,6 @@
 """Arbiter and rank timer against the placement model."""
 
+import os
 import random
 
 import cocotb
@@ -9,7 +10,9 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from arbiter_model import (CMD, CMD_NAME, NUM_PHASE, RESET_TIMING,
                            ArbiterModel, Command, dfi_pins)
 
-NUM_REQ = 8
+# harness size, set by the runner for each build
+NUM_REQ = int(os.environ.get("ARB_NUM_REQ", "8"))
+NUM_BG = int(os.environ.get("ARB_NUM_BG", "4"))
 ROW_W = 16
 COL_W = 7
 BUF_W = 3
@@ -376,7 +379,7 @@ async def random_run(dut, timing, seed, cycles, name):
                     withdraws.append(req)
             elif rng.random() < load:
                 kind = rng.choice(["ACT", "ACT", "RD", "RD", "WR", "PRE"])
-                command = Command(kind, bank=rng.randrange(16), row=rng.randrange(1 << ROW_W),
+                command = Command(kind, bank=rng.randrange(4 * NUM_BG), row=rng.randrange(1 << ROW_W),
                                   col=rng.randrange(1 << COL_W), buf_idx=rng.randrange(8))
                 entries[req] = (command, rng.randrange(NUM_PHASE))
         if own_left == 0 and rng.random() < 0.01:
@@ -394,7 +397,8 @@ async def random_run(dut, timing, seed, cycles, name):
         for command in placed:
             if command.cmd in kinds:
                 kinds[command.cmd] += 1
-        if {c.cmd for c in placed} >= {"ACT", "PRE"} and any(c.cmd in ("RD", "WR") for c in placed):
+        families = {"RD/WR" if c.cmd in ("RD", "WR") else c.cmd for c in placed}
+        if len(families & {"ACT", "RD/WR", "PRE"}) >= min(3, NUM_REQ):
             full_cycles += 1
         if cycle % 1000 == 999:
             dut._log.info("%s: cycle %d, placed %s", name, cycle + 1, kinds)
@@ -402,8 +406,13 @@ async def random_run(dut, timing, seed, cycles, name):
         await bench.cycle()
     for kind, count in kinds.items():
         bench.check(count > 0, f"random run placed no {kind}")
-    bench.check(full_cycles > 0, "random run never placed ACT, RD/WR and PRE in one cycle")
-    dut._log.info("%s: %d cycles with all three kinds placed", name, full_cycles)
+    bench.check(full_cycles > 0,
+                f"random run never placed {min(3, NUM_REQ)} command kinds in one cycle")
+    bench.check(bench.model.displaced > 0,
+                "random run never moved a candidate off its earliest legal phase")
+    dut._log.info("%s: %d cycles with %d command kinds placed, %d candidates moved "
+                  "off their earliest legal phase by an older one", name, full_cycles,
+                  min(3, NUM_REQ), bench.model.displaced)
     bench.finish()
 
 
