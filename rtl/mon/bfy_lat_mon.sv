@@ -1,0 +1,255 @@
+// Latency monitor
+
+module bfy_lat_mon
+  import bfy_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  bfy_start_t [    NUM_REQ-1:0]                            sched_mon_start,
+    input  logic       [    NUM_REQ-1:0]                            wdp_mon_wr_done,
+    input  logic       [    NUM_REQ-1:0]                            rdp_mon_rd_done,
+    input  logic       [    NUM_REQ-1:0][ NUM_CLASS-1:0][LAT_W-1:0] cfg_bound,
+    input  logic                                                    cfg_mon_en,
+    input  logic                                                    regs_mon_clear,
+    input  logic                                                    sched_mon_ref_done,
+    input  logic       [REF_DELAY_W-1:0]                            sched_mon_ref_delay,
+    input  logic       [REF_DELAY_W-1:0]                            cfg_ref_limit,
+    output logic       [    NUM_REQ-1:0][ NUM_CLASS-1:0][LAT_W-1:0] mon_regs_maxlat,
+    output logic       [    NUM_REQ-1:0][VIOL_CNT_W-1:0]            mon_regs_viol_cnt,
+    output logic       [    NUM_REQ-1:0]                            mon_regs_viol_set,
+    output logic       [REF_DELAY_W-1:0]                            mon_regs_ref_max,
+    output logic                                                    mon_regs_ref_late
+);
+
+  localparam int unsigned NUM_DIR = 2;
+  localparam int unsigned DIR_RD = 0;
+  localparam int unsigned DIR_WR = 1;
+
+  // One bit above the bound width, so an age over the largest bound is seen.
+  localparam int unsigned AGE_W = LAT_W + 1;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+  // The oldest access of a direction sits in its head register and the
+  // younger ones in the FIFO. A port keeps at most 8 read and 8 write lines
+  // in flight, because each holds a line of its return or write buffer.
+  localparam int unsigned MON_DEPTH = PORT_RBUF_LINES;
+  localparam int unsigned MON_COUNT_W = $clog2(MON_DEPTH + 1);
+
+  typedef struct packed {
+    logic             closed;
+    logic [AGE_W-1:0] stamp;
+  } mon_entry_t;
+
+  logic       [      AGE_W-1:0]                                  stamp_q;
+
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  start_valid;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_valid;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_pop;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_from_start;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_load;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_valid_d;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_valid_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_closed_d;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_closed_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_counted_d;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_counted_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][      AGE_W-1:0] head_age_d;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][      AGE_W-1:0] head_age_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][      LAT_W-1:0] head_bound;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_over;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_first_over;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  viol_hit_q;
+
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_push;
+  mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_in;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_valid;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_pop;
+  mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // The FIFO flags are read only by the bound checker.
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_ready;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_valid_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_closed_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][      LAT_W-1:0] done_lat_q;
+
+  logic       [    NUM_REQ-1:0][ NUM_CLASS-1:0][      LAT_W-1:0] maxlat_d;
+  logic       [    NUM_REQ-1:0][ NUM_CLASS-1:0][      LAT_W-1:0] maxlat_q;
+  logic       [    NUM_REQ-1:0][VIOL_CNT_W-1:0]                  viol_cnt_d;
+  logic       [    NUM_REQ-1:0][VIOL_CNT_W-1:0]                  viol_cnt_q;
+  logic       [    NUM_REQ-1:0]                                  viol_set_q;
+  logic       [REF_DELAY_W-1:0]                                  ref_max_d;
+  logic       [REF_DELAY_W-1:0]                                  ref_max_q;
+  logic                                                          ref_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
+
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
+    for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
+
+      // split starts and completions by direction
+      assign start_valid[r][d] = sched_mon_start[r].valid
+          && (sched_mon_start[r].acc_class[1] == (d == DIR_WR));
+      if (d == DIR_WR) begin : g_wr_done
+        assign done_valid[r][d] = wdp_mon_wr_done[r];
+      end else begin : g_rd_done
+        assign done_valid[r][d] = rdp_mon_rd_done[r];
+      end
+
+      // A start goes straight to the head register when the head is free
+      // by the next cycle and nothing older waits in the FIFO.
+      assign head_pop[r][d] = done_valid[r][d] && head_valid_q[r][d];
+      assign fifo_pop[r][d] = head_pop[r][d] && fifo_valid[r][d];
+      assign head_from_start[r][d] = start_valid[r][d]
+          && (!head_valid_q[r][d] || (head_pop[r][d] && !fifo_valid[r][d]));
+      assign head_load[r][d] = head_from_start[r][d] || fifo_pop[r][d];
+      assign fifo_push[r][d] = start_valid[r][d] && !head_from_start[r][d];
+      assign fifo_in[r][d] = '{closed: sched_mon_start[r].acc_class[0], stamp: stamp_q};
+
+      bfy_fifo #(
+          .WIDTH($bits(mon_entry_t)),
+          .DEPTH(MON_DEPTH)
+      ) u_start_fifo (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_valid(fifo_push[r][d]),
+          .wr_ready(fifo_ready[r][d]),
+          .wr_data (fifo_in[r][d]),
+          .rd_valid(fifo_valid[r][d]),
+          .rd_ready(fifo_pop[r][d]),
+          .rd_data (fifo_head[r][d]),
+          .count   (fifo_count[r][d])
+      );
+
+      // advance the head and its age
+      always_comb begin
+        head_valid_d[r][d]   = head_load[r][d] || (head_valid_q[r][d] && !head_pop[r][d]);
+        head_closed_d[r][d]  = head_closed_q[r][d];
+        head_counted_d[r][d] = head_counted_q[r][d] || head_over[r][d];
+        if (head_age_q[r][d] != AGE_MAX) begin
+          head_age_d[r][d] = head_age_q[r][d] + 1'b1;
+        end else begin
+          head_age_d[r][d] = head_age_q[r][d];
+        end
+        if (fifo_pop[r][d]) begin
+          head_closed_d[r][d]  = fifo_head[r][d].closed;
+          head_counted_d[r][d] = 1'b0;
+          head_age_d[r][d]     = stamp_q - fifo_head[r][d].stamp + 1'b1;
+        end else if (head_from_start[r][d]) begin
+          head_closed_d[r][d]  = sched_mon_start[r].acc_class[0];
+          head_counted_d[r][d] = 1'b0;
+          head_age_d[r][d]     = AGE_W'(1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_valid_q[r][d]   <= 1'b0;
+          head_closed_q[r][d]  <= 1'b0;
+          head_counted_q[r][d] <= 1'b0;
+          head_age_q[r][d]     <= '0;
+        end else begin
+          head_valid_q[r][d] <= head_valid_d[r][d];
+          if (head_valid_d[r][d]) begin
+            head_closed_q[r][d]  <= head_closed_d[r][d];
+            head_counted_q[r][d] <= head_counted_d[r][d];
+            head_age_q[r][d]     <= head_age_d[r][d];
+          end
+        end
+      end
+
+      // compare the head age with its class bound
+      assign head_bound[r][d] = cfg_bound[r][{d==DIR_WR, head_closed_q[r][d]}];
+      assign head_over[r][d] = head_valid_q[r][d] && (head_age_q[r][d] > AGE_W'(head_bound[r][d]));
+      assign head_first_over[r][d] = head_over[r][d] && !head_counted_q[r][d];
+
+      // register violations and completions
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          viol_hit_q[r][d]    <= 1'b0;
+          done_valid_q[r][d]  <= 1'b0;
+          done_closed_q[r][d] <= 1'b0;
+          done_lat_q[r][d]    <= '0;
+        end else begin
+          viol_hit_q[r][d]   <= head_first_over[r][d] && cfg_mon_en;
+          done_valid_q[r][d] <= head_pop[r][d];
+          if (head_pop[r][d]) begin
+            done_closed_q[r][d] <= head_closed_q[r][d];
+            if (head_age_q[r][d][AGE_W-1:LAT_W] != '0) begin
+              done_lat_q[r][d] <= '1;
+            end else begin
+              done_lat_q[r][d] <= head_age_q[r][d][LAT_W-1:0];
+            end
+          end
+        end
+      end
+
+    end : g_dir
+
+    // Raise the class maximum. A clear takes effect first, so an update in
+    // the same cycle is kept.
+    always_comb begin
+      for (int unsigned k = 0; k < NUM_CLASS; k++) begin
+        logic dir;
+        logic closed;
+        dir            = k[1];
+        closed         = k[0];
+        maxlat_d[r][k] = regs_mon_clear ? '0 : maxlat_q[r][k];
+        if (done_valid_q[r][dir] && (done_closed_q[r][dir] == closed)
+            && (done_lat_q[r][dir] > maxlat_d[r][k])) begin
+          maxlat_d[r][k] = done_lat_q[r][dir];
+        end
+      end
+    end
+
+    // count violations, saturating
+    always_comb begin
+      logic [VIOL_CNT_W:0] sum;
+      sum = {1'b0, regs_mon_clear ? '0 : viol_cnt_q[r]} + (VIOL_CNT_W + 1)'(viol_hit_q[r][DIR_RD])
+          + (VIOL_CNT_W + 1)'(viol_hit_q[r][DIR_WR]);
+      viol_cnt_d[r] = sum[VIOL_CNT_W] ? '1 : sum[VIOL_CNT_W-1:0];
+    end
+
+  end : g_req
+
+  // track the due-to-REF delay
+  always_comb begin
+    ref_max_d = regs_mon_clear ? '0 : ref_max_q;
+    if (sched_mon_ref_done && (sched_mon_ref_delay > ref_max_d)) begin
+      ref_max_d = sched_mon_ref_delay;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maxlat_q   <= '0;
+      viol_cnt_q <= '0;
+      viol_set_q <= '0;
+      ref_max_q  <= '0;
+      ref_late_q <= 1'b0;
+    end else begin
+      maxlat_q   <= maxlat_d;
+      viol_cnt_q <= viol_cnt_d;
+      ref_max_q  <= ref_max_d;
+      for (int unsigned r = 0; r < NUM_REQ; r++) begin
+        viol_set_q[r] <= |viol_hit_q[r];
+      end
+      ref_late_q <= sched_mon_ref_done && (sched_mon_ref_delay > cfg_ref_limit);
+    end
+  end
+
+  assign mon_regs_maxlat   = maxlat_q;
+  assign mon_regs_viol_cnt = viol_cnt_q;
+  assign mon_regs_viol_set = viol_set_q;
+  assign mon_regs_ref_max  = ref_max_q;
+  assign mon_regs_ref_late = ref_late_q;
+
+endmodule
