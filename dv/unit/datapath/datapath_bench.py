@@ -1,7 +1,7 @@
 """Shared packing, clocking and checking helpers for the data path unit tests.
 
-Field layouts follow the packed structs of the shared package, most
-significant field first, and phase 0 in the low bits of every phase array.
+Field layouts follow the packed structs of bfy_pkg, most significant field
+first, and phase 0 in the low bits of every phase array.
 """
 
 import random

@@ -90,7 +90,7 @@ def main():
 
     all_passed = []
     all_failed = []
-    expected = {"test_wdata_path": 6, "test_rdata_path": 5, "test_lat_mon": 4}
+    expected = {"test_wdata_path": 6, "test_rdata_path": 6, "test_lat_mon": 5}
     for top, sources, module, seed in BENCHES:
         if args.bench and top not in args.bench:
             continue

@@ -105,7 +105,7 @@ def monitor_model(stim):
     return expected
 
 
-async def monitor_case(dut, name, stim):
+async def monitor_case(dut, name, stim, clock_running=False):
     expected = monitor_model(stim)
     check = Checker(dut._log, name)
     dut._log.info("%s: %d accesses over %d cycles", name, len(stim.starts), stim.cycles)
@@ -121,7 +121,7 @@ async def monitor_case(dut, name, stim):
         dut.sched_mon_ref_delay.value = 0
         dut.cfg_ref_limit.value = 0xFFFF
 
-    await start_and_reset(dut, drive_idle)
+    await start_and_reset(dut, drive_idle, clock_running)
     watchdog = cocotb.start_soon(cycle_watchdog(dut, stim.cycles + 20, name))
 
     def drive(cycle):
@@ -240,3 +240,37 @@ async def monitor_random(dut):
     expected = await monitor_case(dut, "random", stim)
     total = sum(expected[-1]["viol_cnt"])
     assert total > 20, f"random: only {total} violations, the traffic misses its purpose"
+
+
+@cocotb.test()
+async def monitor_reset_under_traffic(dut):
+    """Accesses in flight at a reset are forgotten, and an access right after it is measured."""
+    name = "reset_under_traffic"
+
+    def drive_idle():
+        dut.sched_mon_start.value = 0
+        dut.wdp_mon_wr_done.value = 0
+        dut.rdp_mon_rd_done.value = 0
+        dut.cfg_bound.value = pack_phases([5] * (NUM_REQ * NUM_CLASS), 16)
+        dut.cfg_mon_en.value = 1
+        dut.regs_mon_clear.value = 0
+        dut.sched_mon_ref_done.value = 0
+        dut.sched_mon_ref_delay.value = 0
+        dut.cfg_ref_limit.value = 0xFFFF
+
+    await start_and_reset(dut, drive_idle)
+    watchdog = cocotb.start_soon(cycle_watchdog(dut, 40, name))
+    dut._log.info("%s: starting accesses that never complete", name)
+
+    def drive(cycle):
+        dut.sched_mon_start.value = pack_phases([4 | (cycle % NUM_CLASS)] * NUM_REQ, 3) if cycle < 6 else 0
+
+    await run_cycles(dut, 20, drive, lambda cycle: None)
+    watchdog.cancel()
+    stim = Stimulus(300, bound=30)
+    for req in range(NUM_REQ):
+        stim.access(req, req % NUM_CLASS, start=1, end=20 + 3 * req)
+        stim.access(req, (req + 2) % NUM_CLASS, start=2, end=60 + req)
+    expected = await monitor_case(dut, "after_reset", stim, clock_running=True)
+    counts = [1 + (20 + 3 * req - 1 > 30) for req in range(NUM_REQ)]
+    assert expected[-1]["viol_cnt"] == counts, f"{name}: model counts {expected[-1]['viol_cnt']}"

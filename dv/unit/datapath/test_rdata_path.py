@@ -211,3 +211,30 @@ async def read_delayed_burst(dut):
 async def read_before_init_done(dut):
     """Read data valid while init done is low is ignored, then reads work."""
     await read_case(dut, "before_init", 11, 5, seed=208, count=30, gaps=(4, 5, 6), init_low=80, noise=0.3)
+
+
+@cocotb.test()
+async def read_reset_under_traffic(dut):
+    """Reset with RDs in flight, then the PHY answers the lost RDs while init done is low."""
+    name = "reset_under_traffic"
+    rng = new_rng(209)
+
+    def drive_idle():
+        dut.cfg_dfi_timing.value = pack_dfi_timing(14, 2, 19, 8)
+        dut.regs_init_done.value = 1
+        dut.sched_issue.value = 0
+        dut.dfi_rddata.value = 0
+        dut.dfi_rddata_valid.value = 0
+
+    await start_and_reset(dut, drive_idle)
+    watchdog = cocotb.start_soon(cycle_watchdog(dut, 40, name))
+    dut._log.info("%s: streaming RDs before the reset", name)
+
+    def drive(cycle):
+        dut.sched_issue.value = issue_bus({2: {"cmd": CMD_RD, "req": rng.randrange(NUM_REQ)}})
+
+    await run_cycles(dut, 20, drive, lambda cycle: None)
+    watchdog.cancel()
+    await read_case(
+        dut, "after_reset", 19, 8, seed=210, count=30, gaps=(4, 5), init_low=12, noise=0.5, clock_running=True
+    )
