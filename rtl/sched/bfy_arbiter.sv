@@ -252,7 +252,7 @@ module bfy_arbiter
     end
   end
 
-  // legal phases per slot from its bank group's rank vector and entry phase
+  // mask each slot's legal phases by its rank vector and entry phase
   always_comb begin
     for (int unsigned i = 0; i < NUM_REQ_P; i++) begin
       logic [NUM_PHASE-1:0] rank_ok;
@@ -279,7 +279,7 @@ module bfy_arbiter
     end
   end
 
-  // oldest of each kind, an N x N reduce over the age matrix
+  // pick the oldest of each kind by an N x N reduce over the age matrix
   always_comb begin
     for (int unsigned i = 0; i < NUM_REQ_P; i++) begin
       cand_act[i]  = slot_act[i] && ((slot_older[i] & slot_act) == '0);
@@ -288,7 +288,7 @@ module bfy_arbiter
     end
   end
 
-  // relative ages, a missing candidate counts as youngest
+  // compare candidate ages, a missing one counts as youngest
   always_comb begin
     older_than_act  = (cand_act == '0) ? '1 : '0;
     older_than_rdwr = (cand_rdwr == '0) ? '1 : '0;

@@ -98,7 +98,7 @@ module bfy_rank_timer
     end
   end
 
-  // gaps in DRAM clocks, write-to-read counted from the end of the burst
+  // widen the gaps, write-to-read counted from the end of the burst
   assign gap_rrd_s = GAP_W'(cfg_timing.t_rrd_s);
   assign gap_rrd_l = GAP_W'(cfg_timing.t_rrd_l);
   assign gap_faw   = GAP_W'(cfg_timing.t_faw);
@@ -108,7 +108,7 @@ module bfy_rank_timer
   assign gap_wtr_l = GAP_W'(cfg_timing.cwl) + BURST_CLOCKS + GAP_W'(cfg_timing.t_wtr_l);
   assign gap_rtw   = GAP_W'(cfg_timing.t_rtw);
 
-  // per bank group gaps
+  // count gaps per bank group
   for (genvar g = 0; g < NUM_BG_P; g++) begin : g_group
     bfy_arb_gap_timer #(
         .GAP_W(GAP_W)
@@ -171,7 +171,7 @@ module bfy_rank_timer
     );
   end
 
-  // read-to-write turnaround, rank wide
+  // count read-to-write turnaround rank wide
   bfy_arb_gap_timer #(
       .GAP_W(GAP_W)
   ) u_rtw (
@@ -182,7 +182,7 @@ module bfy_rank_timer
       .gap_rank_ok_d(rtw_ok_d)
   );
 
-  // four-activate window, newest ACT in entry 0
+  // step the four-activate window, newest ACT in entry 0
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
       logic [GAP_W:0] reach;

@@ -35,6 +35,8 @@ module bfy_arbiter_sva
   // the age matrix, so same-type order is checked against a second model.
   localparam int unsigned STAMP_W = 40;
 
+  localparam int unsigned NUM_TAKER = 4;
+
   typedef logic [STAMP_W-1:0] stamp_t;
 
   logic [STAMP_W-PHASE_W-1:0] cycle_q;
@@ -55,6 +57,17 @@ module bfy_arbiter_sva
   logic [NUM_PHASE-1:0] after_entry;
   logic [NUM_PHASE-1:0] rank_allows;
   logic [NUM_REQ_P-1:0] placed_req;
+  bfy_issue_t [NUM_PHASE-1:0] place_q;
+  logic started_q;
+  logic [NUM_PHASE-1:0][NUM_TAKER-1:0] phase_taker;
+
+  function automatic logic one_phase(input logic [NUM_PHASE-1:0] phases);
+    return (phases & (phases - 1'b1)) == '0;
+  endfunction
+
+  function automatic logic one_taker(input logic [NUM_TAKER-1:0] takers);
+    return (takers & (takers - 1'b1)) == '0;
+  endfunction
 
   function automatic logic is_rdwr(input bfy_cmd_e cmd);
     return (cmd == CMD_RD) || (cmd == CMD_WR);
@@ -131,12 +144,16 @@ module bfy_arbiter_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= '0;
+      started_q <= 1'b0;
+      place_q <= '0;
       held_q <= '0;
       held_cmd_q <= '{default: CMD_NOP};
       held_bank_q <= '0;
       held_stamp_q <= '0;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q   <= cycle_q + 1'b1;
+      started_q <= 1'b1;
+      place_q   <= arb_rank_place;
       for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
         held_q[r] <= live[r] && !placed_req[r];
         if (gen_arb_slot[r].enter) begin
@@ -152,11 +169,11 @@ module bfy_arbiter_sva
   for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_req
     a_enter_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gen_arb_slot[r].enter |-> !arb_gen_busy[r]);
+        !gen_arb_slot[r].enter || !arb_gen_busy[r]);
 
     a_enter_group :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gen_arb_slot[r].enter |-> (32'(gen_arb_slot[r].bank[BANK_W-1:BA_W]) < NUM_BG_P));
+        !gen_arb_slot[r].enter || (32'(gen_arb_slot[r].bank[BANK_W-1:BA_W]) < NUM_BG_P));
   end
 
   // busy is exactly the checker's own occupancy
@@ -164,11 +181,11 @@ module bfy_arbiter_sva
   assert property (@(posedge clk) disable iff (!rst_n) arb_gen_busy == held_q);
 
   for (genvar p = 0; p < NUM_PHASE; p++) begin : g_phase
+    assign phase_taker[p] = {take_act[p], take_rdwr[p], take_pre[p], maint_here[p]};
+
     // one command per DFI clock
     a_one_per_clock :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {take_act[p], take_rdwr[p], take_pre[p], maint_here[p]}
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) one_taker(phase_taker[p]));
 
     // no command from an empty slot
     a_from_live_slot :
@@ -188,7 +205,7 @@ module bfy_arbiter_sva
 
     // no FIFO command while the refresh engine owns the bus
     a_own_blocks_fifo :
-    assert property (@(posedge clk) disable iff (!rst_n) ref_arb_own |-> !fifo_here[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) !ref_arb_own || !fifo_here[p]);
 
     // the DFI pins carry the issue bus
     a_pins_follow_issue :
@@ -199,13 +216,13 @@ module bfy_arbiter_sva
 
   // at most one ACT, one RD or WR and one PRE per cycle
   a_one_act :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_act));
+  assert property (@(posedge clk) disable iff (!rst_n) one_phase(take_act));
 
   a_one_rdwr :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_rdwr));
+  assert property (@(posedge clk) disable iff (!rst_n) one_phase(take_rdwr));
 
   a_one_pre :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_pre));
+  assert property (@(posedge clk) disable iff (!rst_n) one_phase(take_pre));
 
   // the placement table never sees a cyclic age code
   a_age_order :
@@ -215,13 +232,11 @@ module bfy_arbiter_sva
 
   // maintenance only while the refresh engine owns the bus
   a_maint_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_arb_maint.valid |-> ref_arb_own);
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_arb_maint.valid || ref_arb_own);
 
   // the issue bus is the placement of the previous cycle
   a_issue_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> sched_issue == $past(
-      arb_rank_place
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !started_q || (sched_issue == place_q));
 
 endmodule
 
