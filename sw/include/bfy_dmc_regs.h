@@ -1,0 +1,289 @@
+/* Butterfly-DMC register map */
+
+#ifndef BFY_DMC_REGS_H
+#define BFY_DMC_REGS_H
+
+/*
+ * Every register is a 32-bit word. Write whole words only (all byte strobes
+ * set). Unused bits read zero and must be written zero. Access types:
+ * RW read-write, RO read-only, W1C write one to clear, W1P write one to act
+ * (reads zero). Drain-only registers are written only while
+ * STATUS.DRAINED is set or before the first initialization.
+ */
+
+/* ID, RO */
+#define BFY_DMC_ID_OFFSET 0x000u
+#define BFY_DMC_ID_RESET 0x42465901u
+
+/* CTRL, RW */
+#define BFY_DMC_CTRL_OFFSET 0x004u
+#define BFY_DMC_CTRL_RESET 0x00000014u
+#define BFY_DMC_CTRL_INIT_START_SHIFT 0u /* W1P */
+#define BFY_DMC_CTRL_INIT_START_MASK 0x00000001u
+#define BFY_DMC_CTRL_DRAIN_REQ_SHIFT 1u
+#define BFY_DMC_CTRL_DRAIN_REQ_MASK 0x00000002u
+#define BFY_DMC_CTRL_MON_EN_SHIFT 2u
+#define BFY_DMC_CTRL_MON_EN_MASK 0x00000004u
+#define BFY_DMC_CTRL_MON_CLEAR_SHIFT 3u /* W1P */
+#define BFY_DMC_CTRL_MON_CLEAR_MASK 0x00000008u
+#define BFY_DMC_CTRL_TRAIN_EN_SHIFT 4u
+#define BFY_DMC_CTRL_TRAIN_EN_MASK 0x00000010u
+
+/* STATUS, RO */
+#define BFY_DMC_STATUS_OFFSET 0x008u
+#define BFY_DMC_STATUS_RESET 0x00000000u
+#define BFY_DMC_STATUS_INIT_DONE_SHIFT 0u
+#define BFY_DMC_STATUS_INIT_DONE_MASK 0x00000001u
+#define BFY_DMC_STATUS_INIT_BUSY_SHIFT 1u
+#define BFY_DMC_STATUS_INIT_BUSY_MASK 0x00000002u
+#define BFY_DMC_STATUS_DRAINED_SHIFT 2u
+#define BFY_DMC_STATUS_DRAINED_MASK 0x00000004u
+#define BFY_DMC_STATUS_REF_PENDING_SHIFT 3u
+#define BFY_DMC_STATUS_REF_PENDING_MASK 0x00000008u
+#define BFY_DMC_STATUS_RESEQ_BUSY_SHIFT 4u
+#define BFY_DMC_STATUS_RESEQ_BUSY_MASK 0x00000010u
+
+/* ERR, W1C, sticky */
+#define BFY_DMC_ERR_OFFSET 0x00Cu
+#define BFY_DMC_ERR_RESET 0x00000000u
+#define BFY_DMC_ERR_RD_MISSING_SHIFT 0u
+#define BFY_DMC_ERR_RD_MISSING_MASK 0x00000001u
+#define BFY_DMC_ERR_RD_STRAY_SHIFT 1u
+#define BFY_DMC_ERR_RD_STRAY_MASK 0x00000002u
+#define BFY_DMC_ERR_PART_SHIFT 2u
+#define BFY_DMC_ERR_PART_MASK 0x00000004u
+#define BFY_DMC_ERR_REF_LATE_SHIFT 3u
+#define BFY_DMC_ERR_REF_LATE_MASK 0x00000008u
+
+/* ERR_IRQ_EN, RW, one enable per ERR bit */
+#define BFY_DMC_ERR_IRQ_EN_OFFSET 0x010u
+#define BFY_DMC_ERR_IRQ_EN_RESET 0x0000000Fu
+#define BFY_DMC_ERR_IRQ_EN_SHIFT 0u
+#define BFY_DMC_ERR_IRQ_EN_MASK 0x0000000Fu
+
+/* VIOL, W1C, sticky bound violation per requestor */
+#define BFY_DMC_VIOL_OFFSET 0x014u
+#define BFY_DMC_VIOL_RESET 0x00000000u
+#define BFY_DMC_VIOL_SHIFT 0u
+#define BFY_DMC_VIOL_MASK 0x000000FFu
+
+/* VIOL_IRQ_EN, RW, one enable per VIOL bit */
+#define BFY_DMC_VIOL_IRQ_EN_OFFSET 0x018u
+#define BFY_DMC_VIOL_IRQ_EN_RESET 0x000000FFu
+#define BFY_DMC_VIOL_IRQ_EN_SHIFT 0u
+#define BFY_DMC_VIOL_IRQ_EN_MASK 0x000000FFu
+
+/* IRQ_STATUS, RO, irq as driven */
+#define BFY_DMC_IRQ_STATUS_OFFSET 0x01Cu
+#define BFY_DMC_IRQ_STATUS_RESET 0x00000000u
+#define BFY_DMC_IRQ_STATUS_IRQ_SHIFT 0u
+#define BFY_DMC_IRQ_STATUS_IRQ_MASK 0x00000001u
+
+/* REF_MAX, RO, largest due-to-REF delay in cycles */
+#define BFY_DMC_REF_MAX_OFFSET 0x020u
+#define BFY_DMC_REF_MAX_RESET 0x00000000u
+#define BFY_DMC_REF_MAX_SHIFT 0u
+#define BFY_DMC_REF_MAX_MASK 0x0000FFFFu
+
+/* REF_LIMIT, RW, due-to-REF delay limit in cycles */
+#define BFY_DMC_REF_LIMIT_OFFSET 0x024u
+#define BFY_DMC_REF_LIMIT_RESET 0x0000FFFFu
+#define BFY_DMC_REF_LIMIT_SHIFT 0u
+#define BFY_DMC_REF_LIMIT_MASK 0x0000FFFFu
+
+/* TIMING[i], RW, drain-only, one parameter each in DRAM clocks */
+#define BFY_DMC_TIMING_BASE 0x040u
+#define BFY_DMC_TIMING_OFFSET(i) (BFY_DMC_TIMING_BASE + 4u * (unsigned)(i))
+#define BFY_DMC_TIMING_COUNT 25u
+#define BFY_DMC_TIMING_SHIFT 0u
+
+#define BFY_DMC_TIMING_CL 0u
+#define BFY_DMC_TIMING_CL_MASK 0x000000FFu
+#define BFY_DMC_TIMING_CL_RESET 21u
+
+#define BFY_DMC_TIMING_CWL 1u
+#define BFY_DMC_TIMING_CWL_MASK 0x000000FFu
+#define BFY_DMC_TIMING_CWL_RESET 16u
+
+#define BFY_DMC_TIMING_RCD 2u
+#define BFY_DMC_TIMING_RCD_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RCD_RESET 21u
+
+#define BFY_DMC_TIMING_RP 3u
+#define BFY_DMC_TIMING_RP_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RP_RESET 21u
+
+#define BFY_DMC_TIMING_RAS 4u
+#define BFY_DMC_TIMING_RAS_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RAS_RESET 47u
+
+#define BFY_DMC_TIMING_RC 5u
+#define BFY_DMC_TIMING_RC_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RC_RESET 68u
+
+#define BFY_DMC_TIMING_RRD_S 6u
+#define BFY_DMC_TIMING_RRD_S_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RRD_S_RESET 4u
+#define BFY_DMC_TIMING_RRD_S_MIN 4u
+
+#define BFY_DMC_TIMING_RRD_L 7u
+#define BFY_DMC_TIMING_RRD_L_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RRD_L_RESET 8u
+
+#define BFY_DMC_TIMING_FAW 8u
+#define BFY_DMC_TIMING_FAW_MASK 0x000000FFu
+#define BFY_DMC_TIMING_FAW_RESET 31u
+
+#define BFY_DMC_TIMING_CCD_S 9u
+#define BFY_DMC_TIMING_CCD_S_MASK 0x000000FFu
+#define BFY_DMC_TIMING_CCD_S_RESET 4u
+#define BFY_DMC_TIMING_CCD_S_MIN 4u
+
+#define BFY_DMC_TIMING_CCD_L 10u
+#define BFY_DMC_TIMING_CCD_L_MASK 0x000000FFu
+#define BFY_DMC_TIMING_CCD_L_RESET 8u
+
+#define BFY_DMC_TIMING_WTR_S 11u
+#define BFY_DMC_TIMING_WTR_S_MASK 0x000000FFu
+#define BFY_DMC_TIMING_WTR_S_RESET 4u
+
+#define BFY_DMC_TIMING_WTR_L 12u
+#define BFY_DMC_TIMING_WTR_L_MASK 0x000000FFu
+#define BFY_DMC_TIMING_WTR_L_RESET 11u
+
+#define BFY_DMC_TIMING_WR 13u
+#define BFY_DMC_TIMING_WR_MASK 0x000000FFu
+#define BFY_DMC_TIMING_WR_RESET 22u
+
+#define BFY_DMC_TIMING_RTP 14u
+#define BFY_DMC_TIMING_RTP_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RTP_RESET 11u
+
+#define BFY_DMC_TIMING_RTW 15u
+#define BFY_DMC_TIMING_RTW_MASK 0x000000FFu
+#define BFY_DMC_TIMING_RTW_RESET 11u
+
+#define BFY_DMC_TIMING_MRD 16u
+#define BFY_DMC_TIMING_MRD_MASK 0x000000FFu
+#define BFY_DMC_TIMING_MRD_RESET 8u
+
+#define BFY_DMC_TIMING_MOD 17u
+#define BFY_DMC_TIMING_MOD_MASK 0x000000FFu
+#define BFY_DMC_TIMING_MOD_RESET 24u
+
+#define BFY_DMC_TIMING_RFC 18u
+#define BFY_DMC_TIMING_RFC_MASK 0x000007FFu
+#define BFY_DMC_TIMING_RFC_RESET 514u
+
+#define BFY_DMC_TIMING_REFI 19u
+#define BFY_DMC_TIMING_REFI_MASK 0x0000FFFFu
+#define BFY_DMC_TIMING_REFI_RESET 11440u
+
+#define BFY_DMC_TIMING_XPR 20u
+#define BFY_DMC_TIMING_XPR_MASK 0x000007FFu
+#define BFY_DMC_TIMING_XPR_RESET 528u
+
+#define BFY_DMC_TIMING_ZQINIT 21u
+#define BFY_DMC_TIMING_ZQINIT_MASK 0x000007FFu
+#define BFY_DMC_TIMING_ZQINIT_RESET 1024u
+
+#define BFY_DMC_TIMING_DLLK 22u
+#define BFY_DMC_TIMING_DLLK_MASK 0x000007FFu
+#define BFY_DMC_TIMING_DLLK_RESET 1024u
+
+/* controller cycles, 200 us */
+#define BFY_DMC_TIMING_RESET_CYC 23u
+#define BFY_DMC_TIMING_RESET_CYC_MASK 0x000FFFFFu
+#define BFY_DMC_TIMING_RESET_CYC_RESET 73340u
+
+/* controller cycles, 500 us */
+#define BFY_DMC_TIMING_CKE_CYC 24u
+#define BFY_DMC_TIMING_CKE_CYC_MASK 0x000FFFFFu
+#define BFY_DMC_TIMING_CKE_CYC_RESET 183350u
+
+/* TPHY_WRLAT, RW, drain-only */
+#define BFY_DMC_TPHY_WRLAT_OFFSET 0x0C0u
+#define BFY_DMC_TPHY_WRLAT_RESET 14u
+#define BFY_DMC_TPHY_WRLAT_SHIFT 0u
+#define BFY_DMC_TPHY_WRLAT_MASK 0x0000003Fu
+#define BFY_DMC_TPHY_WRLAT_MIN 8u
+
+/* TPHY_WRDATA, RW, drain-only */
+#define BFY_DMC_TPHY_WRDATA_OFFSET 0x0C4u
+#define BFY_DMC_TPHY_WRDATA_RESET 2u
+#define BFY_DMC_TPHY_WRDATA_SHIFT 0u
+#define BFY_DMC_TPHY_WRDATA_MASK 0x0000000Fu
+
+/* TRDDATA_EN, RW, drain-only */
+#define BFY_DMC_TRDDATA_EN_OFFSET 0x0C8u
+#define BFY_DMC_TRDDATA_EN_RESET 19u
+#define BFY_DMC_TRDDATA_EN_SHIFT 0u
+#define BFY_DMC_TRDDATA_EN_MASK 0x0000003Fu
+#define BFY_DMC_TRDDATA_EN_MIN 8u
+
+/* TPHY_RDLAT, RW, drain-only */
+#define BFY_DMC_TPHY_RDLAT_OFFSET 0x0CCu
+#define BFY_DMC_TPHY_RDLAT_RESET 8u
+#define BFY_DMC_TPHY_RDLAT_SHIFT 0u
+#define BFY_DMC_TPHY_RDLAT_MASK 0x0000003Fu
+
+/* MR[m], m = 0 to 6, RW, drain-only, value of mode register m */
+#define BFY_DMC_MR_BASE 0x0E0u
+#define BFY_DMC_MR_OFFSET(m) (BFY_DMC_MR_BASE + 4u * (unsigned)(m))
+#define BFY_DMC_MR_COUNT 7u
+#define BFY_DMC_MR_SHIFT 0u
+#define BFY_DMC_MR_MASK 0x00003FFFu
+#define BFY_DMC_MR0_RESET 0x0F74u
+#define BFY_DMC_MR1_RESET 0x0001u
+#define BFY_DMC_MR2_RESET 0x0028u
+#define BFY_DMC_MR3_RESET 0x0000u
+#define BFY_DMC_MR4_RESET 0x0000u
+#define BFY_DMC_MR5_RESET 0x0400u
+#define BFY_DMC_MR6_RESET 0x1000u
+
+/*
+ * PART[r], RW, drain-only, bank mask of requestor r. A write with a bank
+ * count other than 0, 1, 2, 4, 8 or 16, or with a bank another requestor
+ * owns, ends with PSLVERR and sets ERR.PART.
+ */
+#define BFY_DMC_PART_BASE 0x100u
+#define BFY_DMC_PART_OFFSET(r) (BFY_DMC_PART_BASE + 4u * (unsigned)(r))
+#define BFY_DMC_PART_COUNT 8u
+#define BFY_DMC_PART_SHIFT 0u
+#define BFY_DMC_PART_MASK 0x0000FFFFu
+/* bank group r mod 4, bank addresses 2 (r div 4) and 2 (r div 4) + 1 */
+#define BFY_DMC_PART_RESET(r)                                                  \
+  (0x3u << (4u * ((unsigned)(r) % 4u) + 2u * ((unsigned)(r) / 4u)))
+
+/* request classes */
+#define BFY_DMC_CLASS_OPEN_READ 0u
+#define BFY_DMC_CLASS_CLOSED_READ 1u
+#define BFY_DMC_CLASS_OPEN_WRITE 2u
+#define BFY_DMC_CLASS_CLOSED_WRITE 3u
+#define BFY_DMC_CLASS_COUNT 4u
+#define BFY_DMC_REQ_COUNT 8u
+
+/* BOUND[r][k], RW, bound of requestor r, class k, cycles */
+#define BFY_DMC_BOUND_BASE 0x200u
+#define BFY_DMC_BOUND_OFFSET(r, k)                                             \
+  (BFY_DMC_BOUND_BASE + 16u * (unsigned)(r) + 4u * (unsigned)(k))
+#define BFY_DMC_BOUND_RESET 0x0000FFFFu
+#define BFY_DMC_BOUND_SHIFT 0u
+#define BFY_DMC_BOUND_MASK 0x0000FFFFu
+
+/* MAXLAT[r][k], RO, largest completed latency, saturating */
+#define BFY_DMC_MAXLAT_BASE 0x300u
+#define BFY_DMC_MAXLAT_OFFSET(r, k)                                            \
+  (BFY_DMC_MAXLAT_BASE + 16u * (unsigned)(r) + 4u * (unsigned)(k))
+#define BFY_DMC_MAXLAT_RESET 0x00000000u
+#define BFY_DMC_MAXLAT_SHIFT 0u
+#define BFY_DMC_MAXLAT_MASK 0x0000FFFFu
+
+/* VIOL_CNT[r], RO, violation count of requestor r, saturating */
+#define BFY_DMC_VIOL_CNT_BASE 0x380u
+#define BFY_DMC_VIOL_CNT_OFFSET(r) (BFY_DMC_VIOL_CNT_BASE + 4u * (unsigned)(r))
+#define BFY_DMC_VIOL_CNT_RESET 0x00000000u
+#define BFY_DMC_VIOL_CNT_SHIFT 0u
+#define BFY_DMC_VIOL_CNT_MASK 0x0000FFFFu
+
+#endif /* BFY_DMC_REGS_H */
