@@ -649,16 +649,20 @@ async def test_apb_reset(dut):
             bench.idle_apb()
             await ClockCycles(dut.pclk, 3)
             dut.presetn.value = 1
-            await bench.settle(20)
 
-            # nothing but the one write may have crossed
+            # read in the first cycle after release, behind any write in flight
+            rdata, slverr, _ = await bench.raw_transfer(False, target)
+            await bench.settle(4)
             requests = bench.core_requests[first_request:]
-            assert len(requests) <= 1, f"step {step}: {len(requests)} core requests"
-            if requests:
-                assert requests[0] == (1, target, value), f"step {step}: request {requests[0]}"
+            writes = [index for index, request in enumerate(requests) if request[0]]
+            reads = [index for index, request in enumerate(requests) if not request[0]]
+            assert len(writes) <= 1, f"step {step}: {len(writes)} writes crossed"
+            assert len(reads) == 1, f"step {step}: {len(reads)} reads crossed"
+            if writes:
+                assert requests[writes[0]] == (1, target, value), f"step {step}: {requests}"
+                assert writes[0] < reads[0]
                 current = value
                 performed += 1
-            rdata, slverr, _ = await bench.raw_transfer(False, target)
             assert not slverr and rdata == current, (
                 f"step {step} offset {offset}: read 0x{rdata:04x}, expected 0x{current:04x}")
             bench.core_requests.clear()
