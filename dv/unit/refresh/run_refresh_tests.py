@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Build the refresh engine harness on Verilator and run its tests on fixed seeds."""
+
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = ROOT / "build" / "refresh"
+TOP = "bfy_refresh_harness"
+SOURCES = [
+    ROOT / "rtl" / "common" / "bfy_pkg.sv",
+    ROOT / "rtl" / "sched" / "bfy_refresh.sv",
+    ROOT / "rtl" / "sva" / "bfy_refresh_sva.sv",
+    HERE / "bfy_refresh_harness.sv",
+]
+LINT_CONFIG = ROOT / "rtl" / "lint" / "bfy_lint.vlt"
+TESTS = [
+    "test_init_sequence",
+    "test_init_short_set",
+    "test_init_training_dllk",
+    "test_refresh_schedule",
+    "test_late_ref_keeps_schedule",
+    "test_drain_waits_for_pre_flags",
+    "test_refresh_queued_due",
+    "test_reseq_mrs",
+    "test_reseq_mrs_training",
+    "test_reseq_partition_only",
+    "test_reseq_during_refresh",
+    "test_init_rerun",
+    "test_init_cancels_refresh",
+]
+SEEDS = [11, 29]
+
+
+def count_results(results_xml):
+    """Passed and failed test names; a test missing from the file counts as failed."""
+    outcome = {}
+    if results_xml.exists():
+        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+            failed = case.find("failure") is not None or case.find("error") is not None
+            outcome[case.get("name")] = not failed
+    passed = [name for name in TESTS if outcome.get(name) is True]
+    failed = [name for name in TESTS if outcome.get(name) is not True]
+    return passed, failed
+
+
+def main() -> int:
+    runner = get_runner("verilator")
+    print(f"refresh: building {TOP} into {BUILD.relative_to(ROOT)}", flush=True)
+    try:
+        runner.build(
+            sources=SOURCES,
+            hdl_toplevel=TOP,
+            build_dir=BUILD,
+            build_args=[
+                "-Wall",
+                str(LINT_CONFIG),
+                "--assert",
+                "--x-assign", "unique",
+                "--x-initial", "unique",
+            ],
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+    except Exception as error:  # a build that cannot run is a failure
+        print(f"refresh: build failed: {error}", flush=True)
+        print(f"0 passed, {len(TESTS) * len(SEEDS)} failed")
+        return 1
+
+    passed = 0
+    failed = 0
+    for seed in SEEDS:
+        results_xml = BUILD / f"results_seed{seed}.xml"
+        if results_xml.exists():
+            results_xml.unlink()
+        print(f"refresh: running {len(TESTS)} tests with seed {seed}", flush=True)
+        try:
+            runner.test(
+                test_module="test_refresh",
+                hdl_toplevel=TOP,
+                testcase=TESTS,
+                seed=seed,
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                extra_env={"REFRESH_SEED": str(seed), "PYTHONPATH": str(HERE)},
+                build_dir=BUILD,
+                test_dir=BUILD,
+                results_xml=results_xml.name,
+            )
+        except Exception as error:  # a crashed simulation still reports what it finished
+            print(f"refresh: simulation with seed {seed} stopped: {error}", flush=True)
+        good, bad = count_results(results_xml)
+        for name in bad:
+            print(f"refresh: seed {seed} {name} FAILED", flush=True)
+        print(f"refresh: seed {seed}: {len(good)} passed, {len(bad)} failed", flush=True)
+        passed += len(good)
+        failed += len(bad)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
