@@ -1,11 +1,4 @@
-"""Refresh and initialization engine tests.
-
-The expected cycles come from the rules of the interface specification,
-sections "Refresh and initialization" and "Drain", and the refresh engine's
-scheduler interface. The testbench drives the generators' busy flags and the
-bank timers' PRE flags directly, and the harness places commands as the
-arbiter does.
-"""
+"""Refresh and initialization engine tests."""
 
 import json
 import os
@@ -105,7 +98,11 @@ class Window:
 
 
 class RefreshEnv:
-    """Clock, reset, stimulus, a PHY model and a per-cycle trace."""
+    """Clock, reset, stimulus, a PHY model and a per-cycle trace.
+
+    The generators' busy flags and the bank timers' PRE flags are driven
+    directly, and the harness places commands as the arbiter does.
+    """
 
     def __init__(self, dut, timing, mr, seed, train_en=False):
         self.dut = dut
@@ -292,7 +289,7 @@ class RefreshEnv:
 
 
 def expect_init(env, start):
-    """Initialization steps from the interface specification, with the PHY inputs seen."""
+    """Initialization steps of the interface specification, section "Initialization"."""
     timing = env.timing
     trace = env.trace
     phy_ready = first_at_or_after(start + 1, lambda c: trace[c]["init_complete"])
