@@ -9,7 +9,7 @@ from cocotbext.axi import AxiResp
 from env import params as param_sets
 from env import regs
 from env.phy_model import mr0_with_cl
-from tb_common import TrafficPort, bound_table, line_addr, pattern, run_traffic, setup
+from tb_common import CommandLog, TrafficPort, bound_table, line_addr, pattern, run_traffic, setup
 
 ERR_PART = 1 << regs.ERR_PART
 ERR_MISSING = 1 << regs.ERR_RD_MISSING
@@ -181,4 +181,56 @@ async def test_drain_under_traffic(dut, set_name):
     await env.undrain()
     for port in traffic:
         await port.join()
+    await env.final_checks()
+
+
+@cocotb.test()
+async def test_monitor_counts_violation_in_flight(dut):
+    env = await setup(dut, "ddr4_2933_jedec")
+    port = 4
+    closed_read = regs.CLASS_CLOSED_RD
+    await env.write_reg(f"BOUND[{port}][{closed_read}]", 6)
+    first_r = []
+    ar_cycle = []
+    log = CommandLog(env)
+
+    def watch(p, channel, cycle, fields):
+        if p == port and channel == "r":
+            first_r.append(cycle)
+        if p == port and channel == "ar":
+            ar_cycle.append(cycle)
+
+    env.axi_listeners.append(watch)
+    irq_rise = []
+
+    async def watch_irq():
+        while not irq_rise:
+            await ClockCycles(dut.clk, 1)
+            if int(dut.irq.value):
+                irq_rise.append(env.cycle)
+
+    watcher = cocotb.start_soon(watch_irq())
+    response = await env.axi[port].read(line_addr(env, port, 1, row=77, col=3), 64)
+    assert response.resp == AxiResp.OKAY
+    await ClockCycles(dut.clk, 4)
+    watcher.cancel()
+    assert irq_rise, "no interrupt for an access over its bound"
+    env.log.info("irq rose in cycle %d, first R beat in cycle %d", irq_rise[0], first_r[0])
+    assert irq_rise[0] < first_r[0], "the violation was not reported while the access was in flight"
+    assert await env.read_reg("VIOL") == 1 << port
+    assert await env.read_reg(f"VIOL_CNT[{port}]") == 1
+    latency = await env.read_reg(f"MAXLAT[{port}][{closed_read}]")
+    rd_clock = log.of("RD")[-1][0]
+    completion = (rd_clock + env.params.trddata_en + env.params.tphy_rdlat + 3) // 4
+    longest = completion - (ar_cycle[0] + 3)
+    env.log.info("MAXLAT %d cycles, at most %d from the AR and RD cycles", latency, longest)
+    assert 6 < latency <= longest, f"MAXLAT {latency}, expected over 6 and at most {longest}"
+
+    await env.write_reg("VIOL", 1 << port)
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.irq.value) == 0
+    await env.write_reg("CTRL", env.ctrl_value(mon_clear=True))
+    assert await env.read_reg(f"VIOL_CNT[{port}]") == 0
+    assert await env.read_reg(f"MAXLAT[{port}][{closed_read}]") == 0
+    await env.write_reg(f"BOUND[{port}][{closed_read}]", bound_table(env.params)[port][closed_read])
     await env.final_checks()
