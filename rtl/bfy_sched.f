@@ -12,4 +12,5 @@ rtl/sva/bfy_bank_timer_sva.sv
 rtl/sva/bfy_cmd_gen_sva.sv
 rtl/sva/bfy_rank_timer_sva.sv
 rtl/sva/bfy_arbiter_sva.sv
+rtl/sva/bfy_refresh_sva.sv
 rtl/sva/bfy_sched_sva.sv

@@ -20,6 +20,21 @@ module bfy_bank_timer_sva
     input logic                        bank_ref_pre_ok
 );
 
+  // Simulation starts with random flop and pin values, so checking waits for a first
+  // reset. Only this flag has an initial value.
+  logic reset_seen_q;
+  logic checks_on;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_n && reset_seen_q;
+
   localparam int unsigned CLOCK_W = 40;
   localparam int unsigned SETTLE_W = 10;
   localparam logic [BANK_W-1:0] BANK_CODE = BANK_W'(BANK_INDEX);
@@ -180,48 +195,48 @@ module bfy_bank_timer_sva
 
   // vectors equal the absolute-clock rules
   a_act_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (settle_q != '0) || (bank_gen_act_ok_d == act_expect));
 
   a_rdwr_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (settle_q != '0) || (bank_gen_rdwr_ok_d == col_expect));
 
   a_pre_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (settle_q != '0) || (bank_gen_pre_ok_d == pre_expect));
 
   a_ref_pre :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (settle_q != '0) || (bank_ref_pre_ok == ref_pre_expect));
 
   // row state follows the commands
   a_open_now :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_gen_open == history_q.open);
+  assert property (@(posedge clk) disable iff (!checks_on) bank_gen_open == history_q.open);
 
   a_open_next :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_gen_open_d == history_d.open);
+  assert property (@(posedge clk) disable iff (!checks_on) bank_gen_open_d == history_d.open);
 
   a_row_now :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !history_q.open || (bank_gen_row == history_q.row));
 
   a_row_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !history_d.open || (bank_gen_row_d == history_d.row));
 
   // commands fit the row state
   a_act_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !act_on_open);
+  assert property (@(posedge clk) disable iff (!checks_on) !act_on_open);
 
   a_col_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !col_on_closed);
+  assert property (@(posedge clk) disable iff (!checks_on) !col_on_closed);
 
   a_col_row :
-  assert property (@(posedge clk) disable iff (!rst_n) !col_wrong_row);
+  assert property (@(posedge clk) disable iff (!checks_on) !col_wrong_row);
 
   a_pre_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !pre_on_closed);
+  assert property (@(posedge clk) disable iff (!checks_on) !pre_on_closed);
 
 endmodule
 

@@ -42,6 +42,21 @@ module bfy_cmd_gen_sva
     input logic                                      slot_enter_q
 );
 
+  // Simulation starts with random flop and pin values, so checking waits for a first
+  // reset. Only this flag has an initial value.
+  logic reset_seen_q;
+  logic checks_on;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_n && reset_seen_q;
+
   localparam int unsigned STALL_W = $clog2(START_WAIT_LIMIT + 1);
   localparam logic [HELD_W-1:0] HELD_MAX = HELD_W'(3);
 
@@ -119,65 +134,65 @@ module bfy_cmd_gen_sva
 
   // queue bookkeeping
   a_full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (held_q != HELD_MAX) || !gen_port_acc_ready);
+  assert property (@(posedge clk) disable iff (!checks_on) (held_q != HELD_MAX) || !gen_port_acc_ready);
 
   a_wait_behind_current :
-  assert property (@(posedge clk) disable iff (!rst_n) cur_valid_q || (wait_count == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) cur_valid_q || (wait_count == '0));
 
   a_start_has_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !gen_mon_start.valid || wait_valid || port_gen_acc_valid);
 
   // one command at a time, issued only after it entered
   a_own_after_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !own_issue || cmd_wait_q);
+  assert property (@(posedge clk) disable iff (!checks_on) !own_issue || cmd_wait_q);
 
   a_finish_current :
-  assert property (@(posedge clk) disable iff (!rst_n) !own_column || cur_valid_q);
+  assert property (@(posedge clk) disable iff (!checks_on) !own_column || cur_valid_q);
 
   a_enter_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_enter_q && enter_d));
+  assert property (@(posedge clk) disable iff (!checks_on) !(slot_enter_q && enter_d));
 
   // entry at the lowest legal phase, with the command the bank state calls for
   a_enter_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) !gen_arb_slot.enter || lowest_ok);
+  assert property (@(posedge clk) disable iff (!checks_on) !gen_arb_slot.enter || lowest_ok);
 
   a_enter_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) !gen_arb_slot.enter || cmd_fits);
+  assert property (@(posedge clk) disable iff (!checks_on) !gen_arb_slot.enter || cmd_fits);
 
   a_enter_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !gen_arb_slot.enter || (cur_valid_q && (gen_arb_slot.bank == cur_q.bank)
       && (gen_arb_slot.row == cur_q.row) && (gen_arb_slot.col == cur_q.col)
       && (gen_arb_slot.buf_idx == cur_q.buf_idx)));
 
   a_enter_staged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(gen_arb_slot.enter && (gen_arb_slot.cmd == CMD_WR)) || staged_q);
 
   // refresh rules
   a_hold_admits_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(gen_arb_slot.enter && hold_q) || (column_cmd && !cur_window_q));
 
   a_due_admits_column :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(gen_arb_slot.enter && ref_gen_due) || !row_cmd);
 
   a_busy_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) !gen_ref_busy || ref_gen_pending);
+  assert property (@(posedge clk) disable iff (!checks_on) !gen_ref_busy || ref_gen_pending);
 
   a_busy_pre_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !gen_ref_busy || !cur_window_q || ref_gen_due);
 
   a_start_closed_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(gen_mon_start.valid && ref_gen_pending) || gen_mon_start.acc_class[0]);
 
   // bounded progress of the current access
   a_start_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_q != STALL_W'(START_WAIT_LIMIT));
+  assert property (@(posedge clk) disable iff (!checks_on) stall_q != STALL_W'(START_WAIT_LIMIT));
 
 endmodule
 

@@ -16,6 +16,21 @@ module bfy_sched_sva
     input logic        [NUM_REQ_P-1:0]               arb_gen_busy
 );
 
+  // Simulation starts with random flop and pin values, so checking waits for a first
+  // reset. Only this flag has an initial value.
+  logic reset_seen_q;
+  logic checks_on;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_n && reset_seen_q;
+
   localparam int unsigned CLOCK_W = 40;
   localparam int unsigned SETTLE_W = 10;
 
@@ -225,34 +240,34 @@ module bfy_sched_sva
 
   for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_req
     a_enter_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         !gen_arb_slot[r].enter || (!arb_gen_busy[r] && !held_q[r]));
 
     a_issue_entered :
-    assert property (@(posedge clk) disable iff (!rst_n) !own_issue[r] || held_q[r]);
+    assert property (@(posedge clk) disable iff (!checks_on) !own_issue[r] || held_q[r]);
 
     a_issue_once :
-    assert property (@(posedge clk) disable iff (!rst_n) !own_twice[r]);
+    assert property (@(posedge clk) disable iff (!checks_on) !own_twice[r]);
 
     a_withdraw_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !gen_arb_withdraw[r] || held_q[r]);
+    assert property (@(posedge clk) disable iff (!checks_on) !gen_arb_withdraw[r] || held_q[r]);
   end
 
   // ownership and bank timing of every command on DFI
   a_owned_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) owner_bad == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) owner_bad == '0);
 
   a_act_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle_q != '0) || (act_bad == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) (settle_q != '0) || (act_bad == '0));
 
   a_col_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle_q != '0) || (col_bad == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) (settle_q != '0) || (col_bad == '0));
 
   a_pre_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle_q != '0) || (pre_bad == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) (settle_q != '0) || (pre_bad == '0));
 
   a_ref_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle_q != '0) || (ref_bad == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) (settle_q != '0) || (ref_bad == '0));
 
 endmodule
 

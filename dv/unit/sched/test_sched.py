@@ -1,0 +1,337 @@
+"""Scheduler unit tests on bfy_sched."""
+
+import random
+
+import cocotb
+
+from sched_env import NUM_REQ, Access, SchedEnv, load_params
+
+JEDEC = "ddr4_2933_jedec"
+CL22 = "ddr4_2933_cl22"
+SHORT = "short_timing"
+
+
+def owned_banks(mask):
+    return [bank for bank in range(16) if (mask >> bank) & 1]
+
+
+def clocks_of(env, req, name):
+    return [4 * cycle + phase for cycle, phase, command in env.commands
+            if command["cmd"] == name and command.get("req") == req]
+
+
+def expect_equal(env, what, seen, expected):
+    env.log.info(f"sched: {what}: {seen}, expected {expected}")
+    if seen != expected:
+        env.errors.append(f"{what}: {seen}, expected {expected}")
+
+
+async def open_rows(env, rows):
+    """Open one row per (requestor, bank) with a read, then let every timing run out."""
+    start = env.cycle + 2
+    for req, bank, row in rows:
+        env.add(Access(req, False, bank, row, 0, not_before=start))
+    await env.wait_idle(extra=80)
+
+
+@cocotb.test()
+async def test_r1_row_hit_not_blocked(dut):
+    """A waiting WR of requestor 0 (tRCD) must not block the row-hit RD of requestor 1."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=11)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(1, 4, 0x10)])
+
+    s = env.cycle + 4
+    write = env.add(Access(0, True, 0, 0x20, 2, not_before=s))
+    read = env.add(Access(1, False, 4, 0x10, 3, not_before=s + 2))
+    await env.wait_idle()
+
+    p = params
+    act = 4 * (s + 2)
+    read_clock = 4 * (s + 4)
+    write_clock = max(act + p.tRCD, read_clock + p.tRTW, read_clock + p.tCCD_S, 4 * (s + 4))
+    env.log.info(f"sched: WR access entered in cycle {write.enter}, expected {s}")
+    if write.enter != s:
+        env.errors.append(f"WR access entered in cycle {write.enter}, expected {s}")
+    expect_equal(env, "requestor 0 ACT", clocks_of(env, 0, "ACT")[-1], act)
+    expect_equal(env, "requestor 1 row-hit RD", read.cas_clock, read_clock)
+    expect_equal(env, "requestor 0 WR", write.cas_clock, write_clock)
+    env.finish()
+
+
+@cocotb.test()
+async def test_faw_four_requestors(dut):
+    """Four ACTs of four requestors fill one tFAW window and a fifth waits for it."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=12)
+    await env.start()
+    await env.initialize()
+    await env.wait_cycles(20)
+
+    s = env.cycle + 4
+    for req in range(5):
+        bank = owned_banks(params.part[req])[0]
+        env.add(Access(req, False, bank, 0x100 + req, req, not_before=s))
+    await env.wait_idle()
+
+    p = params
+    acts = [clocks_of(env, req, "ACT")[-1] for req in range(5)]
+    for k in range(4):
+        expect_equal(env, f"ACT of requestor {k}", acts[k], 4 * (s + 2 + k))
+    fifth = max(acts[0] + p.tFAW, acts[3] + p.tRRD_S, acts[0] + p.tRRD_L)
+    expect_equal(env, "ACT of requestor 4 after tFAW", acts[4], fifth)
+    if acts[3] - acts[0] >= p.tFAW:
+        env.errors.append("the four ACTs did not fall inside one tFAW window")
+    env.finish()
+
+
+@cocotb.test()
+async def test_turnaround_same_group(dut):
+    """RD, WR, RD in bank group 0 from requestors 0 and 4 follow tRTW and tWTR_L."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=13)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x30), (4, 2, 0x40)])
+
+    s = env.cycle + 4
+    first = env.add(Access(0, False, 0, 0x30, 5, not_before=s))
+    write = env.add(Access(4, True, 2, 0x40, 6, not_before=s))
+    second = env.add(Access(0, False, 0, 0x30, 7, not_before=s))
+    await env.wait_idle()
+
+    p = params
+    read_clock = 4 * (s + 2)
+    write_clock = max(read_clock + p.tRTW, read_clock + p.tCCD_L)
+    second_clock = max(4 * (s + 2 + 2), write_clock + p.CWL + 4 + p.tWTR_L, write_clock + p.tCCD_L)
+    expect_equal(env, "RD of requestor 0", first.cas_clock, read_clock)
+    expect_equal(env, "WR of requestor 4 after tRTW", write.cas_clock, write_clock)
+    expect_equal(env, "second RD of requestor 0 after tWTR_L", second.cas_clock, second_clock)
+    env.finish()
+
+
+@cocotb.test()
+async def test_blocked_oldest_younger_act_pre(dut):
+    """An older WR held back by tRTW lets a younger ACT and a younger PRE issue first."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=14)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x50), (3, 12, 0x51), (2, 8, 0x52)])
+
+    s = env.cycle + 4
+    read = env.add(Access(3, False, 12, 0x51, 1, not_before=s))
+    write = env.add(Access(0, True, 0, 0x50, 2, not_before=s + 1))
+    env.add(Access(1, False, 4, 0x53, 3, not_before=s + 2))
+    env.add(Access(2, False, 8, 0x54, 4, not_before=s + 2))
+    await env.wait_idle()
+
+    p = params
+    read_clock = 4 * (s + 2)
+    write_clock = max(4 * (s + 3), read_clock + p.tRTW, read_clock + p.tCCD_S)
+    act_clock = 4 * (s + 4)
+    pre_clock = act_clock + 1
+    expect_equal(env, "RD of requestor 3", read.cas_clock, read_clock)
+    expect_equal(env, "younger ACT of requestor 1", clocks_of(env, 1, "ACT")[-1], act_clock)
+    expect_equal(env, "younger PRE of requestor 2", clocks_of(env, 2, "PRE")[-1], pre_clock)
+    expect_equal(env, "older WR of requestor 0", write.cas_clock, write_clock)
+    if not (act_clock < write.cas_clock and pre_clock < write.cas_clock):
+        env.errors.append("the younger ACT and PRE did not pass the blocked WR")
+    env.finish()
+
+
+@cocotb.test()
+async def test_ties_same_entry_clock(dut):
+    """Commands with one entry clock go by requestor index, across and within kinds."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=15)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(1, 4, 0x60), (2, 8, 0x61), (3, 12, 0x62), (4, 2, 0x63)])
+
+    s = env.cycle + 4
+    reads = [env.add(Access(req, False, owned_banks(params.part[req])[0], 0x60 + req - 1, req, not_before=s))
+             for req in (3, 2, 1)]
+    await env.wait_idle(extra=20)
+    reads.reverse()
+    p = params
+    base = 4 * (s + 2)
+    for index, access in enumerate(reads):
+        expect_equal(env, f"RD of requestor {access.req}", access.cas_clock, base + index * p.tCCD_S)
+
+    s = env.cycle + 4
+    read = env.add(Access(4, False, 2, 0x63, 9, not_before=s))
+    env.add(Access(5, False, 6, 0x64, 9, not_before=s))
+    await env.wait_idle()
+    expect_equal(env, "RD of requestor 4 (older by index)", read.cas_clock, 4 * (s + 2))
+    expect_equal(env, "ACT of requestor 5 (same entry clock)", clocks_of(env, 5, "ACT")[-1], 4 * (s + 2) + 1)
+    env.finish()
+
+
+@cocotb.test()
+async def test_init_and_reseq(dut):
+    """Initialization with training, then a mode-register replay while drained."""
+    params = load_params(CL22)
+    env = SchedEnv(dut, params, seed=16)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x70), (5, 6, 0x71)])
+
+    # replay with a new MR0 value while nothing is held
+    changed = params.copy(mr=[params.mr[0] ^ 0x0004] + params.mr[1:])
+    mr = 0
+    for index in reversed(range(7)):
+        mr = (mr << 14) | changed.mr[index]
+    env.checker.set_params(changed)
+    env.compare_stop = env.cycle
+    dut.cfg_mr.value = mr
+    await env.wait_cycles(2)
+    dut.regs_sched_reseq_mrs.value = 1
+    dut.regs_sched_reseq_start.value = 1
+    await env.next_cycle()
+    dut.regs_sched_reseq_start.value = 0
+    await env.wait_cycles(2)
+    env.log.info("sched: reconfiguration started")
+    while int(dut.sched_regs_reseq_busy.value):
+        await env.next_cycle()
+    env.log.info(f"sched: reconfiguration done in cycle {env.cycle}")
+
+    # rows are closed after the replay, so the next accesses need ACT
+    s = env.cycle + 2
+    again = env.add(Access(0, False, 0, 0x70, 1, not_before=s))
+    other = env.add(Access(5, True, 6, 0x71, 2, not_before=s))
+    await env.wait_idle()
+    stats = env.checker.stats
+    if stats["reconfig_sequences"] != 1:
+        env.errors.append(f"{stats['reconfig_sequences']} reconfiguration MRS sequences seen, expected 1")
+    for access in (again, other):
+        if access.klass & 1 != 1:
+            env.errors.append(f"access {access} after the replay was not classed closed")
+    env.finish()
+
+
+@cocotb.test()
+async def test_refresh_closed_write_waits(dut):
+    """A refresh falls due while a closed write waits, with a drain read and a reclassified read."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=17, watchdog=4000)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x80), (1, 4, 0x81)])
+
+    due = env.due_cycle(1)
+    if env.cycle > due - 10:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+    write = env.add(Access(0, True, 0, 0x82, 1, not_before=due - 3))
+    drain = env.add(Access(1, False, 4, 0x81, 2, not_before=due - 1))
+    late = env.add(Access(1, False, 4, 0x81, 3, not_before=due - 1))
+    await env.wait_idle()
+
+    p = params
+    ref = env.refs[0] if env.refs else None
+    prea = [4 * cycle + phase for cycle, phase, command in env.commands if command["cmd"] == "PREA"]
+    env.log.info(f"sched: due cycle {due}, PREA clocks {prea}, REF clocks {env.refs}")
+    if ref is None or not prea:
+        env.errors.append("no refresh seen")
+    else:
+        if not (4 * due <= drain.cas_clock < prea[0]):
+            env.errors.append(f"drain RD at {drain.cas_clock}, expected after due and before PREA {prea[0]}")
+        for name, req in (("WR access ACT", 0), ("reclassified access ACT", 1)):
+            act = clocks_of(env, req, "ACT")[-1]
+            if act < ref + p.tRFC:
+                env.errors.append(f"{name} at {act}, before REF + tRFC {ref + p.tRFC}")
+        if late.start != drain.cas_clock // 4:
+            env.errors.append(f"late access started in {late.start}, drain RD in cycle {drain.cas_clock // 4}")
+    expect_equal(env, "class of the waiting write", write.klass, 3)
+    expect_equal(env, "class of the drain read", drain.klass, 0)
+    expect_equal(env, "class of the read started after the due cycle", late.klass, 1)
+    env.finish()
+
+
+def random_traffic(env, params, count, seed, hit_rate=0.5, write_rate=0.2, start=0):
+    rng = random.Random(seed)
+    last_row = {}
+    for req in range(NUM_REQ):
+        banks = owned_banks(params.part[req])
+        at = start + rng.randint(0, 20)
+        for index in range(count):
+            bank = rng.choice(banks)
+            if bank in last_row and rng.random() < hit_rate:
+                row = last_row[bank]
+            else:
+                row = rng.randrange(1 << 16)
+            last_row[bank] = row
+            env.add(Access(req, rng.random() < write_rate, bank, row, rng.randrange(128),
+                           not_before=at, buf_idx=index % 8))
+            at += rng.choice([0, 0, 1, 2, 5, 20])
+
+
+async def run_random(dut, name, seed, count=60, wstage="always", model=True):
+    params = load_params(name)
+    env = SchedEnv(dut, params, wstage=wstage, seed=seed, watchdog=30000, model=model)
+    await env.start()
+    await env.initialize()
+    random_traffic(env, params, count, seed, start=env.cycle + 2)
+    await env.wait_idle()
+    env.log.info(f"sched: {sum(len(done) for done in env.done)} accesses done by cycle {env.cycle}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_jedec(dut):
+    """Random traffic on the DDR4-2933 reset values."""
+    await run_random(dut, JEDEC, seed=101)
+
+
+@cocotb.test()
+async def test_random_cl22(dut):
+    """Random traffic on DDR4-2933 at CL 22, CWL 18 and tRFC 880."""
+    await run_random(dut, CL22, seed=102)
+
+
+@cocotb.test()
+async def test_random_short(dut):
+    """Random traffic on the shortened set, many refreshes."""
+    await run_random(dut, SHORT, seed=103, count=120)
+
+
+@cocotb.test()
+async def test_random_staging(dut):
+    """Random traffic with write data staged after random delays."""
+    await run_random(dut, SHORT, seed=104, count=120, wstage="random", model=False)
+
+
+@cocotb.test()
+async def test_random_short_model_refresh(dut):
+    """Random traffic on the shortened set, compared with the reference model across refreshes."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=105, watchdog=30000, model_until_refresh=False)
+    await env.start()
+    await env.initialize()
+    random_traffic(env, params, 120, 105, start=env.cycle + 2)
+    await env.wait_idle()
+    env.finish()
+
+
+@cocotb.test()
+async def test_row_command_in_due_cycle(dut):
+    """A PRE whose entry clock falls in the due cycle is withdrawn, so no PRE is on DFI then."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=18, watchdog=4000)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x90)])
+
+    due = env.due_cycle(1)
+    write = env.add(Access(0, True, 0, 0x91, 1, not_before=due - 2))
+    await env.wait_idle()
+
+    pres = [clock for clock in clocks_of(env, 0, "PRE") if clock >= 4 * due]
+    env.log.info(f"sched: due cycle {due}, PRE clocks of requestor 0 from the due cycle {pres}, "
+                 f"REF clocks {env.refs}")
+    if pres and env.refs and pres[0] < env.refs[0]:
+        env.errors.append(f"PRE on DFI at clock {pres[0]}, in or after due cycle {due} and before REF")
+    expect_equal(env, "class of the write", write.klass, 3)
+    env.finish()
