@@ -76,6 +76,7 @@ class BoundCalculator:
         self.p = params
         self.part = list(part if part is not None else params.part)
         self.active = [req for req in range(NUM_REQ) if self.part[req]]
+        self._cache = {}
 
     # gaps between column commands
 
@@ -137,28 +138,71 @@ class BoundCalculator:
 
     # activates
 
-    def act_race(self, entry, older, history_end):
-        """Issue clock of an ACT that enters at entry behind 'older' older ACTs.
+    def act_race(self, entry, older, history):
+        """Issue clock of an ACT that enters at entry behind 'older' older ACTs, after the given history.
 
-        The four ACTs before it are as late as any legal history allows: the
-        last at history_end, each earlier one T_RRD_S_MIN before it (the
-        smallest tRRD_S the registers accept, so the assumed history is never
-        earlier than a real one). Each later ACT waits tRRD_L after the
-        previous one and tFAW after the fourth-last one.
+        Each ACT waits tRRD_L after the previous one and tFAW after the
+        fourth-last one. history lists the clocks of the ACTs issued before
+        entry, oldest first.
         """
         p = self.p
-        times = [history_end - 3 * T_RRD_S_MIN, history_end - 2 * T_RRD_S_MIN,
-                 history_end - T_RRD_S_MIN, history_end]
+        times = list(history)
         for _ in range(older + 1):
-            times.append(max(entry, times[-1] + p.tRRD_L, times[-4] + p.tFAW))
+            following = [entry, times[-1] + p.tRRD_L if times else entry]
+            if len(times) >= 4:
+                following.append(times[-4] + p.tFAW)
+            times.append(max(following))
         return times[-1]
 
     def act_wait(self, entry, interferers):
-        """Worst ACT issue over the split between older ACTs and older PRE or column commands."""
+        """Worst ACT issue of the victim, searched over history and older ACTs.
+
+        The four ACTs before entry are as late as a legal history allows, the
+        last at entry - 1 and each earlier one T_RRD_S_MIN before it (the
+        smallest tRRD_S the registers accept, so the assumed history is never
+        earlier than a real one). An interferer whose ACT issued after
+        entry - tRCD - 5 must issue its RD or WR and start a new access
+        before its next ACT can enter, which is after entry, so such a near
+        history ACT and an older waiting ACT never come from one interferer.
+        Far history ACTs (at entry - tRCD - 5 or before) may. Every older PRE
+        or RD or WR can take the victim's phase once (one clock each).
+        """
+        p = self.p
+        near_limit = entry - p.tRCD - 5
         worst = 0
-        for older in range(interferers + 1):
-            worst = max(worst, self.act_race(entry, older, entry - 1) + interferers - older)
+        for near in range(min(4, interferers) + 1):
+            history = []
+            clock = entry - 1
+            for slot in range(4):
+                if slot >= near:
+                    clock = min(clock, near_limit)
+                history.insert(0, clock)
+                clock -= T_RRD_S_MIN
+            for older in range(interferers - near + 1):
+                issue = self.act_race(entry, older, history) + (interferers - near - older)
+                worst = max(worst, issue)
         return worst
+
+    def refresh_race(self, req, entry):
+        """Issue clock of the victim's ACT after a refresh.
+
+        Every waiting requestor's ACT enters at the end of tRFC with the same
+        age, so they issue in requestor order. Two consecutive ACTs are
+        tRRD_L apart when their requestors own banks in a common bank group,
+        else tRRD_S, and tFAW holds across every four.
+        """
+        p = self.p
+        groups = {other: {bank >> 2 for bank in range(16) if (self.part[other] >> bank) & 1} for other in self.active}
+        issued = []
+        for other in [other for other in self.active if other <= req]:
+            clock = entry
+            for before, time in issued:
+                gap = p.tRRD_L if groups[before] & groups[other] else p.tRRD_S
+                clock = max(clock, time + gap)
+            if len(issued) >= 4:
+                clock = max(clock, issued[-4][1] + p.tFAW)
+            issued.append((other, clock))
+        return issued[-1][1]
 
     # front end and back end
 
@@ -237,40 +281,34 @@ class BoundCalculator:
             terms["done_clock"] = done
         return {"pre": pre, "act": act, "cas": cas, "done": done}
 
+    def drain_issue(self, kinds, count):
+        """Issue clocks of a history command and count drain commands of the given types, from clock 4 D.
+
+        A drain command i (oldest first) enters by the later of 4 (D + 1) and
+        its requestor's ACT + tRCD, where the j-th latest ACT before D issued
+        at clock -1 - 4 j at the latest. Drain commands issue in age order
+        with nothing else between them, so each issues at its entry or one
+        gap after the command before it, and the one before the first is a
+        command issued at clock -1 at the latest.
+        """
+        p = self.p
+        issue = [-1]
+        for index, (before, kind) in enumerate(zip(kinds, kinds[1:])):
+            entry = max(4, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
+            issue.append(max(entry, issue[-1] + self.gap(before, kind)))
+        return issue
+
     def refresh_block(self, interferers, terms=None):
         """Clocks from the due cycle to the end of tRFC, relative to clock 4 D.
 
         Drain: every other requestor may hold one RD or WR of an access that
-        started before the due cycle. The last of them enters by ACT (at
-        clock -1 at the latest) + tRCD, or 4 (D + 1) for an access that
-        started in cycle D - 1. They issue as a column chain with no ACT or
-        PRE between them. PREA then waits for a later cycle, tRAS of the last
+        started before the due cycle (see drain_issue). PREA then waits for a later cycle, tRAS of the last
         ACT, tRTP of every RD and write recovery of every WR; REF follows
         tRP later at phase 0, and tRFC after it the bus is free again.
         """
-        p = self.p
-        recovery = {"R": p.tRTP, "W": p.CWL + 4 + p.tWR}
-        drain_entry = max(-1 + p.tRCD, 4)
-        floor = max(0, -1 + p.tRAS, -1 + recovery["W"], -1 + recovery["R"])
-        worst = None
-        for count in range(interferers + 1):
-            if count == 0:
-                prea = _round_up4(floor)
-                candidates = [(prea, None)]
-            else:
-                candidates = []
-                for kinds, times in self.chain_sequences(count):
-                    base = drain_entry - 1
-                    issue = [base + time for time in times]
-                    last = issue[-1]
-                    need = max(floor, 4 * (_cycle(last) + 1))
-                    need = max([need] + [time + recovery[kind] for kind, time in zip(kinds, issue)])
-                    candidates.append((_round_up4(need), (count, "".join(kinds[1:]), last)))
-            for prea, drain in candidates:
-                ref = _round_up4(prea + p.tRP)
-                end = ref + p.tRFC
-                if worst is None or end > worst[0]:
-                    worst = (end, prea, ref, drain)
+        if ("block", interferers) not in self._cache:
+            self._cache[("block", interferers)] = self._refresh_block(interferers)
+        worst = self._cache[("block", interferers)]
         end, prea, ref, drain = worst
         if terms is not None:
             terms["drain"] = drain
@@ -278,6 +316,28 @@ class BoundCalculator:
             terms["ref_clock"] = ref
             terms["refresh_end"] = end
         return end
+
+    def _refresh_block(self, interferers):
+        p = self.p
+        recovery = {"R": p.tRTP, "W": p.CWL + 4 + p.tWR}
+        floor = max(0, -1 + p.tRAS, -1 + recovery["W"], -1 + recovery["R"])
+        worst = None
+        for count in range(interferers + 1):
+            candidates = [(_round_up4(floor), (0, "", None))]
+            for kinds, times in self.chain_sequences(count):
+                if count == 0:
+                    break
+                issue = self.drain_issue(kinds, count)
+                last = issue[-1]
+                need = max(floor, 4 * (_cycle(last) + 1))
+                need = max([need] + [time + recovery[kind] for kind, time in zip(kinds, issue)])
+                candidates.append((_round_up4(need), (count, "".join(kinds[1:]), last)))
+            for prea, drain in candidates:
+                ref = _round_up4(prea + p.tRP)
+                end = ref + p.tRFC
+                if worst is None or end > worst[0]:
+                    worst = (end, prea, ref, drain)
+        return worst
 
     def after_refresh(self, req, write, block_end, terms=None):
         """From the end of tRFC to completion, relative to clock 4 D.
@@ -292,7 +352,7 @@ class BoundCalculator:
         kind = "W" if write else "R"
         interferers = len(self.active) - 1
         lower = len([other for other in self.active if other < req])
-        act = self.act_race(block_end, lower, -1)
+        act = self.refresh_race(req, block_end)
         cas_entry = max(act + p.tRCD, 4 * (_cycle(act) + 2))
         cas = self.column_wait(cas_entry, lower, interferers, kind, history=lower > 0)
         done = cas + self.data_delay(write)

@@ -1,0 +1,146 @@
+"""Reference model attached to the top-level testbench."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from model.bfy_model import NUM_REQ, BfyModel, Comparator
+
+PREDICTED_EVENTS = ("reset_n_rise", "cke_rise", "train_start")
+
+
+class ModelProbe:
+    """Feeds the reference model with the handshakes the testbench sees and compares its DFI commands.
+
+    Attach it after env.start() and before the bring-up. Every cycle, after
+    the testbench's own monitor has sampled the cycle, the probe passes that
+    cycle's AXI handshakes and PHY handshake events to the model, steps it
+    and compares the predicted commands with the ones seen on DFI.
+    """
+
+    def __init__(self, env, log=None, keep=20):
+        self.env = env
+        self.log = log or env.log
+        self.model = BfyModel(env.params, train_en=env.train_en, part=env.part, first_cycle=env.cycle + 1)
+        self.compare = Comparator(self.model, keep=keep)
+        self.event_mismatches = []
+        self.seen_events = {}
+        self._commands = {}
+        self._axi = {}
+        self._events = {}
+        self._task = None
+        self.ready_cycle = None
+        env.add_listener(self._on_command)
+        env.add_event_listener(self._on_event)
+        env.axi_listeners.append(self._on_axi)
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+        return self
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+    # listeners, called in the testbench's monitor
+
+    def _on_command(self, cycle, phase, command):
+        self._commands.setdefault(cycle, []).append((phase, command))
+
+    def _on_event(self, cycle, name, phase):
+        self._events.setdefault(cycle, []).append(name)
+
+    def _on_axi(self, port, channel, cycle, fields):
+        self._axi.setdefault(cycle, []).append((port, channel, fields))
+
+    # per cycle
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            while self.model.cycle <= self.env.cycle:
+                self._step(self.model.cycle)
+            if self.ready_cycle is None and int(dut.axi0_arready.value) == 1:
+                self.ready_cycle = self.env.cycle
+
+    def _step(self, cycle):
+        model = self.model
+        for name in self._events.pop(cycle, []):
+            self.seen_events.setdefault(name, cycle)
+            if name == "init_complete":
+                model.init_complete()
+            elif name == "train_done":
+                model.train_done()
+            elif name in PREDICTED_EVENTS:
+                expected = model.events.get(name)
+                if expected != cycle:
+                    text = f"cycle {cycle}: {name}, expected in cycle {expected}"
+                    self.event_mismatches.append(text)
+                    self.log.error("model: %s", text)
+
+        for port, channel, fields in self._axi.pop(cycle, []):
+            if channel == "ar":
+                model.ar(port, fields[1], fields[2], fields[3], fields[4])
+            elif channel == "aw":
+                model.aw(port, fields[1], fields[2], fields[3], fields[4])
+            elif channel == "w":
+                model.w(port)
+            elif channel == "r":
+                model.r(port)
+
+        expected = model.step()
+        seen = sorted(self._commands.pop(cycle, []), key=lambda item: item[0])
+        mismatch = self.compare.check(cycle, seen, expected)
+        if mismatch is not None and self.compare.mismatch_count <= 5:
+            self.log.error("model mismatch: %s", mismatch)
+
+    # results
+
+    @property
+    def mismatch_count(self):
+        return self.compare.mismatch_count + len(self.event_mismatches)
+
+    def report(self):
+        lines = [self.compare.report()]
+        lines += [f"event mismatch: {text}" for text in self.event_mismatches]
+        t0 = self.model.t0
+        lines.append(f"predicted T0 {t0}, first ARREADY on port 0 in cycle {self.ready_cycle}")
+        return "\n".join(lines)
+
+    def latency_summary(self, bounds=None):
+        """Largest model latency per requestor and class, with the bound beside it."""
+        table = self.model.maxlat()
+        lines = []
+        for req in range(NUM_REQ):
+            cells = []
+            for klass in range(4):
+                text = f"{table[req][klass]:4d}"
+                if bounds is not None:
+                    text += f"/{bounds[req][klass]:<4d}"
+                cells.append(text)
+            lines.append(f"requestor {req}: " + " ".join(cells))
+        return "\n".join(lines)
+
+    def over_bound(self, bounds):
+        return [access for access in self.model.completed if access.latency > bounds[access.req][access.klass]]
+
+    async def check_monitor(self, bounds):
+        """Read MAXLAT, VIOL_CNT and REF_MAX and compare them with the model. Returns the differences."""
+        env = self.env
+        problems = []
+        maxlat = self.model.maxlat()
+        violations = self.model.violations(bounds, upto=env.cycle)
+        for req in range(NUM_REQ):
+            for klass in range(4):
+                value = await env.read_reg(f"MAXLAT[{req}][{klass}]")
+                if value != maxlat[req][klass]:
+                    problems.append(f"MAXLAT[{req}][{klass}] reads {value}, model {maxlat[req][klass]}")
+            count = await env.read_reg(f"VIOL_CNT[{req}]")
+            if count != violations[req]:
+                problems.append(f"VIOL_CNT[{req}] reads {count}, model {violations[req]}")
+        ref_max = await env.read_reg("REF_MAX")
+        if ref_max != self.model.ref_max():
+            problems.append(f"REF_MAX reads {ref_max}, model {self.model.ref_max()}")
+        return problems
