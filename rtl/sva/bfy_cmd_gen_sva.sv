@@ -52,6 +52,8 @@ module bfy_cmd_gen_sva
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= reset_seen_q;
     end
   end
 
@@ -73,10 +75,15 @@ module bfy_cmd_gen_sva
   logic stall_counts;
 
   function automatic logic [TIMER_W-1:0] timer_index(input logic [BANK_W-1:0] bank);
-    logic [BG_W-1:0] group;
-    logic [BA_W-1:0] address;
+    logic [  BG_W-1:0] group;
+    logic [  BA_W-1:0] address;
+    // The upper bits go unused when fewer banks are built.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [BANK_W-1:0] index;
+    /* verilator lint_on UNUSEDSIGNAL */
     {group, address} = bank;
-    return TIMER_W'(group) * TIMER_W'(BANKS_PER_BG_P) + TIMER_W'(address);
+    index = BANK_W'(group) * BANK_W'(BANKS_PER_BG_P) + BANK_W'(address);
+    return index[TIMER_W-1:0];
   endfunction
 
   // keep the inputs of the entry decision

@@ -26,6 +26,8 @@ module bfy_sched_sva
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= reset_seen_q;
     end
   end
 
