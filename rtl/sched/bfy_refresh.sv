@@ -46,6 +46,7 @@ module bfy_refresh
   localparam int unsigned OWED_W = 2;
   localparam logic [OWED_W-1:0] OWED_MAX = OWED_W'(2);
   localparam logic [T_LONG_W-1:0] CYCLE_CLOCKS = T_LONG_W'(NUM_PHASE);
+  localparam logic [T_LONG_W-1:0] RELEASE_CLOCKS = T_LONG_W'(3 * NUM_PHASE - 1);
   localparam logic [T_REFI_W:0] REFI_STEP = (T_REFI_W + 1)'(NUM_PHASE);
   localparam logic [REF_DELAY_W-1:0] DELAY_MAX = '1;
 
@@ -281,7 +282,7 @@ module bfy_refresh
       end
 
       ST_RUN: begin
-        if (owed_q != '0) begin
+        if ((owed_q != '0) || due_fire) begin
           prea_for_ref_d = 1'b1;
           state_d = ST_DRAIN;
         end else if (reseq_busy_q) begin
@@ -290,8 +291,8 @@ module bfy_refresh
         end
       end
 
-      // The generators answer the due pulse one cycle late, so the first
-      // busy sample taken here is the cycle after the due cycle.
+      // The drain starts in the due cycle. The generators raise their busy
+      // flags together with the due pulse, so this first sample is valid.
       ST_DRAIN: begin
         if (no_gen_busy) begin
           own_d   = 1'b1;
@@ -328,9 +329,14 @@ module bfy_refresh
         end
       end
 
+      // Give the bus back as soon as a command placed in the next cycle can
+      // land at or after REF + tRFC. Every bank is idle, so only an ACT can
+      // follow, and the bank timers hold it to REF + tRFC at its phase.
       ST_RFC_WAIT: begin
+        if (wait_q <= RELEASE_CLOCKS) begin
+          own_d = 1'b0;
+        end
         if (wait_done) begin
-          own_d   = 1'b0;
           state_d = ST_RUN;
         end
       end

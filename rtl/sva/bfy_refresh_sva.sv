@@ -60,6 +60,7 @@ module bfy_refresh_sva
   logic init_done_rose;
   logic reseq_ended;
   logic pending_fell;
+  logic own_fell;
   logic [BANK_W-1:0] expected_mrs_code;
   logic maint_mrs;
   logic maint_zqcl;
@@ -104,6 +105,7 @@ module bfy_refresh_sva
   assign init_done_rose = sched_regs_init_done && !prev_init_done_q;
   assign reseq_ended = prev_reseq_busy_q && !sched_regs_reseq_busy && !prev_init_start_q;
   assign pending_fell = prev_pending_q && !ref_gen_pending && !prev_init_start_q;
+  assign own_fell = prev_own_q && !ref_arb_own;
 
   // keep the previous cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,6 +305,12 @@ module bfy_refresh_sva
   a_ref_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_mon_ref_done |-> prev_maint_valid_q && (prev_maint_cmd_q == CMD_REF));
+
+  // the bus goes back no earlier than a FIFO command can land at REF + tRFC
+  a_own_release_rfc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_fell && ref_in_period_q && (last_cmd_q == CMD_REF)
+      |-> since_ref_clocks + CLOCK_W'(2 * NUM_PHASE - 1) >= CLOCK_W'(cfg_timing.t_rfc));
 
   // pending rises with the due pulse and clears only tRFC after its REF
   a_due_rise :

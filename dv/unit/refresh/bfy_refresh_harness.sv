@@ -17,6 +17,7 @@ module bfy_refresh_harness
     input  logic        [            3:0]             tb_fifo_cmd,
     input  logic        [    PHASE_W-1:0]             tb_fifo_phase,
     output logic                                      tb_fifo_placed,
+    input  logic        [            3:0]             tb_idle_cmd,
     output logic                                      ref_gen_pending,
     output logic                                      ref_gen_due,
     output logic                                      ref_arb_own,
@@ -84,8 +85,12 @@ module bfy_refresh_harness
   // command only while the engine neither owns the bus nor places maintenance.
   assign tb_fifo_placed = tb_fifo_valid && !ref_arb_own && !ref_arb_maint.valid;
 
+  // Phases without a command carry a junk code, so a consumer must look at valid.
   always_comb begin
     issue_d = '0;
+    for (int unsigned p = 0; p < NUM_PHASE; p++) begin
+      issue_d[p].cmd = bfy_cmd_e'(tb_idle_cmd);
+    end
     if (ref_arb_maint.valid) begin
       issue_d[ref_arb_maint.phase].valid = 1'b1;
       issue_d[ref_arb_maint.phase].cmd = ref_arb_maint.cmd;

@@ -51,7 +51,7 @@ def unit_timing():
 def odd_timing():
     """Waits that are no multiple of four, with tDLLK ending the init wait."""
     timing, mr = unit_timing()
-    timing.update(tXPR=23, tMRD=5, tMOD=9, tRP=7, tRFC=61, tREFI=2403,
+    timing.update(tXPR=23, tMRD=5, tMOD=9, tRP=7, tRFC=63, tREFI=2403,
                   tZQinit=65, tDLLK=150, T_RESET_CYC=37, T_CKE_CYC=61)
     return timing, mr
 
@@ -160,7 +160,7 @@ class RefreshEnv:
         dut.cfg_train_en.value = int(self.train_en)
         for name in ("regs_sched_init_start", "regs_sched_reseq_start", "regs_sched_reseq_mrs",
                      "tb_fifo_valid", "tb_fifo_cmd", "tb_fifo_phase", "dfi_init_complete",
-                     "dfi_train_done", "gen_ref_busy"):
+                     "dfi_train_done", "gen_ref_busy", "tb_idle_cmd"):
             getattr(dut, name).value = 0
         dut.bank_ref_pre_ok.value = ALL_BANKS
         for _ in range(3):
@@ -213,6 +213,7 @@ class RefreshEnv:
             dut.tb_fifo_valid.value = int(offer is not None)
             dut.tb_fifo_cmd.value = CMD_CODES[offer[0]] if offer else 0
             dut.tb_fifo_phase.value = offer[1] if offer else 0
+            dut.tb_idle_cmd.value = self.rng.choice((CMD_CODES["REF"], CMD_CODES["NOP"], CMD_CODES["RD"]))
 
     async def _monitor(self):
         dut = self.dut
@@ -365,11 +366,13 @@ def check_init(env, start, done):
 def expect_run(env, t0, last, reseqs):
     """Refresh and reconfiguration after T0.
 
-    Refresh k falls due in cycle T0 + ceil(k tREFI / 4). A job starts when the
-    engine is free and its trigger has arrived (a refresh before a waiting
-    reconfiguration). The drain samples the busy flags from the cycle after
-    the start, takes the bus in the cycle after they are all low, and places
-    PREA in the first owned cycle whose PRE flags all allow it.
+    Refresh k falls due in cycle T0 + ceil(k tREFI / 4). A job is taken in
+    the cycle before its due cycle, or in the cycle after a reconfiguration
+    request, or when the engine is free again, a refresh ahead of a waiting
+    reconfiguration. Its drain samples the busy flags from the next cycle on,
+    takes the bus in the cycle after they are all low, and places PREA in the
+    first owned cycle whose PRE flags all allow it. After a REF the bus goes
+    back in the first cycle whose placements land at or after REF + tRFC.
     """
     timing = env.timing
     dues = []
@@ -385,24 +388,25 @@ def expect_run(env, t0, last, reseqs):
     while True:
         next_due = dues[due_index] if due_index < len(dues) else None
         next_reseq = reseqs[reseq_index]["cycle"] + 1 if reseq_index < len(reseqs) else None
-        triggers = [x for x in (next_due, next_reseq) if x is not None]
+        triggers = [x for x in (next_due - 1 if next_due else None, next_reseq) if x is not None]
         if not triggers:
             break
-        begin = max(free, min(triggers))
-        if begin > last:
+        taken = max(free, min(triggers))
+        if taken >= last:
             break
-        quiet = first_at_or_after(begin + 1, lambda c: env.busy_at(c) == 0)
+        quiet = first_at_or_after(taken + 1, lambda c: env.busy_at(c) == 0)
         place = first_at_or_after(quiet + 1, lambda c: env.bank_ok_at(c) == ALL_BANKS)
         prea = place + 1
         result["commands"].append((prea, 0, "PREA", None, None))
-        if next_due is not None and next_due <= begin:
+        if next_due is not None and next_due - 1 <= taken:
             ref = after(prea, timing["tRP"])
             end = after(ref, timing["tRFC"])
+            release = ref + max(1, ceil4(timing["tRFC"] - 7))
             result["commands"].append((ref, 0, "REF", None, None))
             result["pending"] |= set(range(next_due, end))
             result["refs"].append((ref, ref - next_due))
             result["jobs"].append({"kind": "ref", "due": next_due, "prea": prea, "ref": ref,
-                                   "end": end, "quiet": quiet})
+                                   "end": end, "quiet": quiet, "release": release})
             due_index += 1
         else:
             job = reseqs[reseq_index]
@@ -420,10 +424,11 @@ def expect_run(env, t0, last, reseqs):
                 end = after(cycle, timing["tMOD"])
             else:
                 end = after(prea, timing["tRP"])
+            release = end
             result["reseq_busy"] |= set(range(job["cycle"] + 1, end))
             result["jobs"].append({"kind": "reseq", "prea": prea, "end": end})
             reseq_index += 1
-        result["own"] |= set(range(quiet + 1, end))
+        result["own"] |= set(range(quiet + 1, release))
         free = end
     return result
 
@@ -542,12 +547,15 @@ async def test_refresh_schedule(dut):
         assert 4 * (job["ref"] - job["prea"]) >= env.timing["tRP"]
         assert 4 * (job["end"] - job["ref"]) >= env.timing["tRFC"]
         assert not env.trace[job["end"]]["pending"] and env.trace[job["end"] - 1]["pending"]
+        release = job["release"]
+        assert env.trace[release - 1]["own"] and not env.trace[release]["own"]
+        assert 4 * release + 7 >= 4 * job["ref"] + env.timing["tRFC"] > 4 * release + 3
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def test_late_ref_keeps_schedule(dut):
     """A long drain delays one REF and leaves the next due cycle where it was."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
+    env = RefreshEnv(dut, *odd_timing(), seed())
     await env.start()
     start, done = await env.init()
     t0 = check_init(env, start, done)
@@ -588,7 +596,7 @@ async def test_drain_waits_for_pre_flags(dut):
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_refresh_queued_due(dut):
     """A drain longer than tREFI leaves a second refresh due, served next with its own delay."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
+    env = RefreshEnv(dut, *odd_timing(), seed())
     await env.start()
     start, done = await env.init()
     t0 = check_init(env, start, done)
