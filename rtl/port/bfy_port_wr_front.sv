@@ -165,8 +165,8 @@ module bfy_port_wr_front
         || (line_alloc_q[BUF_IDX_W] == line_done_q[BUF_IDX_W]);
     beat_alloc = data_dram && beat_new_line && !beat_revisit;
 
-    // A beat that needs no new line still waits for room when its burst
-    // makes no DRAM access, because such lines are freed on arrival.
+    // Beats of a FIXED or out-of-range burst store nothing but still wait
+    // for a free line, as if they took one that is freed at once.
     if (data_dram && !beat_alloc) begin
       s_axi_wready = port_wrf_w_open && data_valid;
     end else begin
