@@ -118,7 +118,8 @@ def run_module(module, build_dir, toplevel, testcase=None):
             name = f"{module}.{case.get('name')}"
             failed = case.find("failure") is not None or case.find("error") is not None
             skipped = case.find("skipped") is not None
-            sim_ns = float(case.get("sim_time_ns", "0") or 0)
+            properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+            sim_ns = float(properties.get("sim_time_duration") or case.get("sim_time_ns") or 0)
             note = f"{int(sim_ns * 1000 / CLK_PERIOD_PS)} cycles"
             if skipped:
                 note += ", skipped"
@@ -141,12 +142,13 @@ def simulate(module, build_dir, toplevel, testcase):
     runner.test(
         test_module=module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=os.path.join(test_dir, "results.xml"),
         seed=SEED,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 65536 + 1}"],
-        testcase=testcase,
+        test_filter=testcase,
     )
 
 
@@ -172,7 +174,7 @@ def run_unit_tests(build_dir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", "--pattern", default="test_*", help="test module pattern")
-    parser.add_argument("--testcase", default=None, help="one test inside the modules")
+    parser.add_argument("--testcase", default=None, help="regular expression selecting tests inside the modules")
     parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 2, 8))
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "top"))
     parser.add_argument("--file-list", default=os.path.join(ROOT, "rtl", "bfy_dmc.f"))

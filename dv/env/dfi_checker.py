@@ -240,6 +240,10 @@ class DfiChecker:
         if name == "BAD":
             return
 
+        # A PREA that no REF follows at its tRP belongs to a reconfiguration.
+        if self.prea_pending is not None and clock > self._phase0_at_or_after(self.prea_pending + self.params.tRP):
+            self.prea_pending = None
+
         self._check_overdue(cycle)
         self._check_init_step(clock, command)
         self._check_quiet_periods(clock, name)
@@ -407,7 +411,7 @@ class DfiChecker:
         self._all_idle(clock, "REF")
         self._precharge_done(clock, "REF")
         if self.prea_pending is None:
-            self._error(clock, "REF without a PREA before it")
+            self._error(clock, "REF without a PREA before it at the first phase 0 after PREA + tRP")
         else:
             expected = self._phase0_at_or_after(self.prea_pending + self.params.tRP)
             if clock != expected:

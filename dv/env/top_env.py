@@ -12,12 +12,16 @@ API
     await env.start()                      clocks, monitor, both resets
     await env.bring_up(bounds=None)        program the set, INIT_START, wait INIT_DONE
     await env.write_reg(name, value, expect_error=False)
+    await env.write_drain_only(name, value, expect_error=False)
+        Drain-only registers while drained: waits until no refresh falls
+        due soon, because STATUS.DRAINED is clear while one is pending.
     await env.read_reg(name) -> int
     await env.wait_status(bit, value=1, limit=50_000)
     await env.drain(), await env.undrain()
     await env.core_reset(cycles=8), await env.apb_reset(cycles=4)
     await env.reinitialize(bounds=None)    core reset, fresh scoreboards, bring-up
     await env.cycles(n)                    wait n cycles of clk
+    await env.wait_for_cycle(c)            wait for the end of cycle c
     env.add_listener(f), env.add_event_listener(f)
         Extra command and event consumers, for example the reference model:
         f(cycle, phase, command) and f(cycle, name, phase).
@@ -208,6 +212,9 @@ class Env:
         self.in_reset = False
         self.log.info("core reset released at cycle %d", self.cycle)
 
+        # The core leaves reset through its synchronizer, and APB transfers before then end PSLVERR.
+        await ClockCycles(self.dut.clk, 16)
+
     async def reinitialize(self, bounds=None):
         """Core reset, fresh scoreboards and a new bring-up, for a second run in one test."""
         await self.core_reset()
@@ -229,6 +236,11 @@ class Env:
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk, count)
+
+    async def wait_for_cycle(self, target):
+        """Return at the rising edge that ends cycle target, whatever clock phase the caller is in."""
+        while self.cycle < target:
+            await RisingEdge(self.dut.clk)
 
     # registers
 
@@ -254,6 +266,28 @@ class Env:
         value |= int(drain) << regs.CTRL_DRAIN_REQ
         value |= int(mon_clear) << regs.CTRL_MON_CLEAR
         return value
+
+    def next_refresh_due(self):
+        checker = self.checker
+        if checker.t0_low is None:
+            return None
+        return checker._due_cycle(checker.t0_low, checker.refs_done + 1)
+
+    async def refresh_quiet(self, margin=150):
+        """Wait until no refresh falls due within margin cycles."""
+        while True:
+            due = self.next_refresh_due()
+            if due is None or due - self.cycle > margin:
+                return
+            done = self.checker.refs_done
+            while self.checker.refs_done == done:
+                await ClockCycles(self.dut.clk, 8)
+            await ClockCycles(self.dut.clk, self.params.tRFC // 4 + 8)
+
+    async def write_drain_only(self, name, value, expect_error=False):
+        # STATUS.DRAINED drops while a refresh is pending, so a drain-only write then ends PSLVERR.
+        await self.refresh_quiet()
+        await self.write_reg(name, value, expect_error=expect_error)
 
     async def program(self, params=None):
         params = params or self.params
@@ -290,7 +324,7 @@ class Env:
     async def set_partition(self, part):
         """Rewrite the partition table while drained; contents of every port become unknown."""
         for r, mask in enumerate(part):
-            await self.write_reg(f"PART[{r}]", mask)
+            await self.write_drain_only(f"PART[{r}]", mask)
         self.part = list(part)
         self.checker.set_partition(part)
         for r, sb in enumerate(self.sb):

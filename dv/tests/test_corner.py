@@ -40,50 +40,58 @@ def first_command(log, name, bank, since):
 async def test_r1_two_requestors(dut, set_name):
     """A row-hit read of requestor 0 must not wait behind requestor 1's write that is still short of tRCD."""
     env = await setup(dut, set_name)
+    p = env.params
     log = CommandLog(env)
     ars = ArLog(env)
     rng = random.Random(41)
     port_a, port_b = 0, 1
     bank_a = owned_banks(env.part[port_a])[0]
+    bank_b = owned_banks(env.part[port_b])[0]
     hit = line_addr(env, port_a, 0, row=5, col=0)
 
-    async def read_gap():
-        """Cycles from port 0's AR to its RD on DFI"""
+    async def hit_read():
+        """AR cycle of port 0's row-hit read and the clock of its RD"""
         count = len(ars.ar[port_a])
         await env.axi[port_a].read(hit, 64)
-        ar_clock = 4 * ars.ar[port_a][count]
-        rd_clock = first_command(log, "RD", bank_a, ar_clock)
-        refreshed = any(clock >= ar_clock - 4 * 40 and clock <= rd_clock for clock, _ in log.of("REF"))
-        return (rd_clock - ar_clock) // 4, refreshed
+        ar_cycle = ars.ar[port_a][count]
+        return ar_cycle, first_command(log, "RD", bank_a, 4 * ar_cycle)
 
     await env.axi[port_a].read(hit, 64)
     await env.axi[port_b].read(line_addr(env, port_b, 0, row=7, col=0), 64)
-    solo = []
-    for _ in range(3):
-        gap, refreshed = await read_gap()
-        if not refreshed:
-            solo.append(gap)
-    limit = max(solo) + 1
-    env.log.info("row-hit read alone: AR to RD %s cycles, limit with the interferer %d", solo, limit)
+    ar_cycle, rd_clock = await hit_read()
+    # An idle port's read line enters its stream one cycle after AR and its generator two cycles later.
+    solo = rd_clock - 4 * (ar_cycle + 5)
+    env.log.info("row-hit read alone: RD %d clocks after its entry clock", solo)
 
     failures = []
-    checked = 0
+    inside = 0
     for delay in range(0, 24):
         await env.axi[port_a].read(hit, 64)
         writes = len(ars.w_last[port_b])
         write = cocotb.start_soon(env.axi[port_b].write(line_addr(env, port_b, 0, row=100 + delay, col=0), pattern(rng, 64)))
         await wait_until(env, lambda: len(ars.w_last[port_b]) > writes, 2000, "write data")
+        w_cycle = ars.w_last[port_b][-1]
         await ClockCycles(dut.clk, delay)
-        gap, refreshed = await read_gap()
+        ar_cycle, rd_clock = await hit_read()
         await write
-        if refreshed:
+        act_b = first_command(log, "ACT", bank_b, 4 * w_cycle)
+        wr_b = first_command(log, "WR", bank_b, 4 * w_cycle)
+        if log.of("REF", since=4 * w_cycle - 400):
             env.log.info("delay %d: refresh in the window, not counted", delay)
             continue
-        checked += 1
-        if gap > limit:
-            failures.append(f"read {delay} cycles after the write data: AR to RD {gap} cycles, limit {limit}")
-    env.log.info("%d placements checked", checked)
-    assert checked >= 16, f"only {checked} placements free of refresh"
+        entry_a = 4 * (ar_cycle + 5)
+        entry_b = max(act_b + p.tRCD, 4 * (act_b // 4 + 2))
+        env.log.info("delay %d: B ACT %d, B WR entry %d, A entry %d, A RD %d, B WR %d",
+                     delay, act_b, entry_b, entry_a, rd_clock, wr_b)
+        if entry_a > entry_b:
+            continue
+        if act_b < entry_a:
+            inside += 1
+        if rd_clock - entry_a > solo:
+            failures.append(f"A entered at clock {entry_a}, before B's WR could enter at {entry_b}, "
+                            f"and issued its RD at {rd_clock}, {rd_clock - entry_a - solo} clocks late (B's WR at {wr_b})")
+    env.log.info("%d placements with A's read entering between B's ACT and B's WR entry", inside)
+    assert inside >= 1, "no placement hit the window between B's ACT and B's WR entry"
     assert not failures, "\n".join(failures)
     await env.final_checks()
 

@@ -62,21 +62,21 @@ async def test_partition_table_writes(dut):
     rng = random.Random(90)
 
     env.log.info("partition write while not drained")
-    await env.write_reg("PART[0]", part[0], expect_error=True)
+    await env.write_drain_only("PART[0]", part[0], expect_error=True)
     env.log.info("ERR after a refused drain-only write: 0x%x", await env.read_reg("ERR"))
     await env.write_reg("ERR", 0xF)
 
     await env.drain()
     env.log.info("overlapping mask")
-    await env.write_reg("PART[0]", part[0] | part[1], expect_error=True)
+    await env.write_drain_only("PART[0]", part[0] | part[1], expect_error=True)
     assert await env.read_reg("PART[0]") == part[0]
     assert await env.read_reg("ERR") == ERR_PART
     await env.write_reg("ERR", ERR_PART)
     assert await env.read_reg("ERR") == 0
 
     env.log.info("requestor 7 gives up its banks, then a bank count of 3")
-    await env.write_reg("PART[7]", 0)
-    await env.write_reg("PART[3]", part[3] | 0x4000, expect_error=True)
+    await env.write_drain_only("PART[7]", 0)
+    await env.write_drain_only("PART[3]", part[3] | 0x4000, expect_error=True)
     assert await env.read_reg("ERR") == ERR_PART
     await env.write_reg("ERR", ERR_PART)
     assert await env.read_reg("PART[3]") == part[3]
@@ -97,7 +97,7 @@ async def test_partition_table_writes(dut):
     assert response.resp == AxiResp.DECERR
     response = await env.axi[7].write(0x40, pattern(rng, 64))
     assert response.resp == AxiResp.DECERR
-    response = await env.axi[3].read(3 << 30, 64)
+    response = await env.axi[3].read((1 << 31) - 64, 64)
     assert response.resp == AxiResp.OKAY
     response = await env.axi[3].read(1 << 31, 64)
     assert response.resp == AxiResp.DECERR
@@ -121,10 +121,10 @@ async def test_cl_change_while_drained(dut, set_name):
     mr[0] = mr0_with_cl(mr[0], cl)
     new = old.copy(CL=cl, trddata_en=old.trddata_en + 1, tRTW=old.tRTW + 1, mr=mr)
     env.log.info("CL %d to %d, MR0 0x%04x, trddata_en %d, tRTW %d", old.CL, cl, mr[0], new.trddata_en, new.tRTW)
-    await env.write_reg("CL", cl)
-    await env.write_reg("TRDDATA_EN", new.trddata_en)
-    await env.write_reg("tRTW", new.tRTW)
-    await env.write_reg("MR[0]", mr[0])
+    await env.write_drain_only("CL", cl)
+    await env.write_drain_only("TRDDATA_EN", new.trddata_en)
+    await env.write_drain_only("tRTW", new.tRTW)
+    await env.write_drain_only("MR[0]", mr[0])
     env.params = new
     env.checker.set_params(new)
     await env.program_bounds(bound_table(new))

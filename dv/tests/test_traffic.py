@@ -46,11 +46,14 @@ async def test_random_backpressure(dut):
 
 
 async def stall_run(env, stall_cycles):
-    """Ports 1 to 7 run the same traffic in both runs; port 0 reads and, in one run, holds RREADY low."""
+    """Ports 1 to 7 run the same traffic in both runs, from the same cycle after T0. Port 0 reads eight
+    single lines, which fit its read-return buffer, so its DRAM traffic is the same whether or not it
+    holds RREADY low."""
+    await env.wait_for_cycle(env.checker.t0_low + 300)
     master = env.axi[0]
     if stall_cycles:
         master.read_if.r_channel.pause = True
-    victim = TrafficPort(env, 0, random.Random(21), 40, hit_rate=0.5, write_rate=0.0).start()
+    victim = TrafficPort(env, 0, random.Random(21), 8, hit_rate=0.5, write_rate=0.0, lines=(1,), workers=8).start()
     others = [TrafficPort(env, port, random.Random(100 + port), 30, hit_rate=0.5, write_rate=0.2).start() for port in range(1, 8)]
     start = env.cycle
     if stall_cycles:
@@ -62,7 +65,7 @@ async def stall_run(env, stall_cycles):
         await port.join()
     report_latency(env)
     await env.final_checks(check_dram=False)
-    return {sb.port: [end - begin for begin, end, _ in sb.read_latencies] for sb in env.sb}
+    return {sb.port: [(begin - start, end - begin) for begin, end, _ in sb.read_latencies] for sb in env.sb}
 
 
 @cocotb.test()
@@ -73,12 +76,14 @@ async def test_rready_stall_isolation(dut):
     env.log.info("run again after a core reset, with RREADY of port 0 low for 4000 cycles")
     await env.reinitialize(bounds=bound_table(env.params))
     stalled = await stall_run(env, 4000)
-    worse = []
+    changed = []
     for port in range(1, 8):
-        env.log.info("port %d: read latency max %d free, %d with port 0 stalled", port, max(free[port]), max(stalled[port]))
-        if max(stalled[port]) > max(free[port]):
-            worse.append(port)
-    assert not worse, f"ports {worse} saw longer read latency while port 0 was stalled"
+        env.log.info("port %d: read latency max %d free, %d with port 0 stalled",
+                     port, max(lat for _, lat in free[port]), max(lat for _, lat in stalled[port]))
+        if free[port] != stalled[port]:
+            first = next(index for index, pair in enumerate(zip(free[port], stalled[port])) if pair[0] != pair[1])
+            changed.append(f"port {port} read {first}: (AR cycle, latency) {free[port][first]} free, {stalled[port][first]} stalled")
+    assert not changed, "read latencies changed while port 0 held RREADY low:\n" + "\n".join(changed)
 
 
 @cocotb.test()
