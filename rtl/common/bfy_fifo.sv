@@ -1,19 +1,19 @@
 // Synchronous FIFO with first-word fall-through
 
 module bfy_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
     input  logic               wr_valid,
     output logic               wr_ready,
-    input  logic [WIDTH-1:0]   wr_data,
+    input  logic [  WIDTH-1:0] wr_data,
     output logic               rd_valid,
     input  logic               rd_ready,
-    output logic [WIDTH-1:0]   rd_data,
+    output logic [  WIDTH-1:0] rd_data,
     output logic [COUNT_W-1:0] count
 );
 

@@ -137,92 +137,92 @@ package bfy_pkg;
 
   // DDR4-2933 8 Gb x8 reset values
   localparam bfy_timing_t TIMING_RESET = '{
-    cl:          8'd21,
-    cwl:         8'd16,
-    t_rcd:       8'd21,
-    t_rp:        8'd21,
-    t_ras:       8'd47,
-    t_rc:        8'd68,
-    t_rrd_s:     8'd4,
-    t_rrd_l:     8'd8,
-    t_faw:       8'd31,
-    t_ccd_s:     8'd4,
-    t_ccd_l:     8'd8,
-    t_wtr_s:     8'd4,
-    t_wtr_l:     8'd11,
-    t_wr:        8'd22,
-    t_rtp:       8'd11,
-    t_rtw:       8'd11,
-    t_mrd:       8'd8,
-    t_mod:       8'd24,
-    t_rfc:       11'd514,
-    t_refi:      16'd11440,
-    t_xpr:       11'd528,
-    t_zqinit:    11'd1024,
-    t_dllk:      11'd1024,
-    t_reset_cyc: 20'd73340,
-    t_cke_cyc:   20'd183350
+      cl: 8'd21,
+      cwl: 8'd16,
+      t_rcd: 8'd21,
+      t_rp: 8'd21,
+      t_ras: 8'd47,
+      t_rc: 8'd68,
+      t_rrd_s: 8'd4,
+      t_rrd_l: 8'd8,
+      t_faw: 8'd31,
+      t_ccd_s: 8'd4,
+      t_ccd_l: 8'd8,
+      t_wtr_s: 8'd4,
+      t_wtr_l: 8'd11,
+      t_wr: 8'd22,
+      t_rtp: 8'd11,
+      t_rtw: 8'd11,
+      t_mrd: 8'd8,
+      t_mod: 8'd24,
+      t_rfc: 11'd514,
+      t_refi: 16'd11440,
+      t_xpr: 11'd528,
+      t_zqinit: 11'd1024,
+      t_dllk: 11'd1024,
+      t_reset_cyc: 20'd73340,
+      t_cke_cyc: 20'd183350
   };
 
   localparam bfy_dfi_timing_t DFI_TIMING_RESET = '{
-    tphy_wrlat:  6'd14,
-    tphy_wrdata: 4'd2,
-    trddata_en:  6'd19,
-    tphy_rdlat:  6'd8
+      tphy_wrlat: 6'd14,
+      tphy_wrdata: 4'd2,
+      trddata_en: 6'd19,
+      tphy_rdlat: 6'd8
   };
 
   // mode registers MR6 down to MR0: tCCD_L 8, DM on, CWL 16, DLL on, CL 21, WR 22, DLL reset
   localparam logic [NUM_MR-1:0][MR_W-1:0] MR_RESET = '{
-    14'h1000,
-    14'h0400,
-    14'h0000,
-    14'h0000,
-    14'h0028,
-    14'h0001,
-    14'h0F74
+      14'h1000,
+      14'h0400,
+      14'h0000,
+      14'h0000,
+      14'h0028,
+      14'h0001,
+      14'h0F74
   };
 
   localparam int unsigned MR0_DLL_RESET_BIT = 8;
 
   // access from a port to its command generator
   typedef struct packed {
-    logic                 write;
-    logic [BANK_W-1:0]    bank;
-    logic [ROW_W-1:0]     row;
+    logic                   write;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
     logic [COL_BURST_W-1:0] col;
-    logic [BUF_IDX_W-1:0] buf_idx;
+    logic [BUF_IDX_W-1:0]   buf_idx;
   } bfy_access_t;
 
   // one requestor's global FIFO slot, written by its command generator
   typedef struct packed {
-    logic                 enter;
-    bfy_cmd_e             cmd;
-    logic [BANK_W-1:0]    bank;
-    logic [ROW_W-1:0]     row;
+    logic                   enter;
+    bfy_cmd_e               cmd;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
     logic [COL_BURST_W-1:0] col;
-    logic [BUF_IDX_W-1:0] buf_idx;
-    logic [PHASE_W-1:0]   enter_phase;
+    logic [BUF_IDX_W-1:0]   buf_idx;
+    logic [PHASE_W-1:0]     enter_phase;
   } bfy_slot_t;
 
   // command placed in one DFI phase
   typedef struct packed {
-    logic                 valid;
-    bfy_cmd_e             cmd;
-    logic [REQ_W-1:0]     req;
-    logic [BANK_W-1:0]    bank;
-    logic [ROW_W-1:0]     row;
+    logic                   valid;
+    bfy_cmd_e               cmd;
+    logic [REQ_W-1:0]       req;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
     logic [COL_BURST_W-1:0] col;
-    logic [BUF_IDX_W-1:0] buf_idx;
-    logic [MR_W-1:0]      mr_value;
+    logic [BUF_IDX_W-1:0]   buf_idx;
+    logic [MR_W-1:0]        mr_value;
   } bfy_issue_t;
 
   // maintenance command from the refresh engine
   typedef struct packed {
-    logic                 valid;
-    bfy_cmd_e             cmd;
-    logic [PHASE_W-1:0]   phase;
-    logic [BANK_W-1:0]    bank;
-    logic [MR_W-1:0]      mr_value;
+    logic               valid;
+    bfy_cmd_e           cmd;
+    logic [PHASE_W-1:0] phase;
+    logic [BANK_W-1:0]  bank;
+    logic [MR_W-1:0]    mr_value;
   } bfy_maint_t;
 
   // access start reported to the latency monitor

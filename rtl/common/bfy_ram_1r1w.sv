@@ -9,12 +9,12 @@ module bfy_ram_1r1w #(
 ) (
     input  logic                 clk,
     input  logic                 wr_en,
-    input  logic [ADDR_W-1:0]    wr_addr,
+    input  logic [   ADDR_W-1:0] wr_addr,
     input  logic [NUM_BYTES-1:0] wr_byte_en,
-    input  logic [WIDTH-1:0]     wr_data,
+    input  logic [    WIDTH-1:0] wr_data,
     input  logic                 rd_en,
-    input  logic [ADDR_W-1:0]    rd_addr,
-    output logic [WIDTH-1:0]     rd_data
+    input  logic [   ADDR_W-1:0] rd_addr,
+    output logic [    WIDTH-1:0] rd_data
 );
 
   // Arrays up to 4,096 bits stay flops because the PDK's macros have no

@@ -9,26 +9,28 @@ module bfy_ram_1r1w_sva #(
 ) (
     input logic                 clk,
     input logic                 wr_en,
-    input logic [ADDR_W-1:0]    wr_addr,
+    input logic [   ADDR_W-1:0] wr_addr,
     input logic [NUM_BYTES-1:0] wr_byte_en,
-    input logic [WIDTH-1:0]     wr_data,
+    input logic [    WIDTH-1:0] wr_data,
     input logic                 rd_en,
-    input logic [ADDR_W-1:0]    rd_addr,
-    input logic [WIDTH-1:0]     rd_data
+    input logic [   ADDR_W-1:0] rd_addr,
+    input logic [    WIDTH-1:0] rd_data
 );
 
   // addresses stay inside the array
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en |-> int'(wr_addr) < DEPTH);
+  assert property (@(posedge clk) wr_en |-> wr_addr < ADDR_W'(DEPTH - 1) || wr_addr == ADDR_W'(DEPTH - 1));
 
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en |-> int'(rd_addr) < DEPTH);
+  assert property (@(posedge clk) rd_en |-> rd_addr < ADDR_W'(DEPTH - 1) || rd_addr == ADDR_W'(DEPTH - 1));
 
   // written bytes read back on the next access
   a_write_read :
-  assert property (@(posedge clk)
-      wr_en && (wr_byte_en == '1) ##1 rd_en && (rd_addr == $past(wr_addr)) && !(wr_en && wr_addr == rd_addr)
-      |=> rd_data == $past(wr_data, 2));
+  assert property (@(posedge clk) wr_en && (wr_byte_en == '1) ##1 rd_en && (rd_addr == $past(
+      wr_addr
+  )) && !(wr_en && wr_addr == rd_addr) |=> rd_data == $past(
+      wr_data, 2
+  ));
 
 endmodule
 

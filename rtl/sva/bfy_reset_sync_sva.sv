@@ -1,8 +1,6 @@
 // Checker for bfy_reset_sync
 
-module bfy_reset_sync_sva #(
-    parameter int unsigned STAGES = 2
-) (
+module bfy_reset_sync_sva (
     input logic clk,
     input logic arst_n,
     input logic rst_n_sync
@@ -18,4 +16,4 @@ module bfy_reset_sync_sva #(
 
 endmodule
 
-bind bfy_reset_sync bfy_reset_sync_sva #(.STAGES(STAGES)) u_bfy_reset_sync_sva (.*);
+bind bfy_reset_sync bfy_reset_sync_sva u_bfy_reset_sync_sva (.*);

@@ -1,7 +1,7 @@
 // Checker for bfy_sync
 
 module bfy_sync_sva #(
-    parameter int unsigned WIDTH = 1,
+    parameter int unsigned WIDTH  = 1,
     parameter int unsigned STAGES = 2
 ) (
     input logic             clk,
@@ -12,8 +12,9 @@ module bfy_sync_sva #(
 
   // a held input reaches the output after the chain
   a_settles :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $stable(async_d) [* STAGES + 1] |-> sync_q == async_d);
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      async_d
+  ) [* STAGES + 1] |-> sync_q == async_d);
 
 endmodule
 

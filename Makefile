@@ -1,0 +1,62 @@
+# Butterfly-DMC build and check targets
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD := build
+
+RTL_F := rtl/bfy_dmc.f
+SVA_F := rtl/bfy_dmc_sva.f
+SCHED_F := rtl/bfy_sched.f
+LINT_VLT := rtl/lint/bfy_lint.vlt
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+# Verilator -Wall on every shipped build, with and without checkers
+lint-verilator:
+	@echo "== lint: verilator, full design with checkers"
+	verilator --lint-only -Wall --assert $(LINT_VLT) -f $(RTL_F) -f $(SVA_F) --top-module bfy_dmc_top
+	@echo "== lint: verilator, full design without checkers"
+	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module bfy_dmc_top
+	@echo "== lint: verilator, scheduler build"
+	verilator --lint-only -Wall --assert $(LINT_VLT) -f $(SCHED_F) --top-module bfy_sched
+	@echo "== lint: verilator passed"
+
+# The shared package serves every build, and no one build uses all of it.
+SLANG_FLAGS := -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef
+
+lint-slang:
+	@echo "== lint: slang, full design with checkers"
+	slang $(SLANG_FLAGS) --top bfy_dmc_top -f $(RTL_F) -f $(SVA_F)
+	@echo "== lint: slang, scheduler build"
+	slang $(SLANG_FLAGS) --top bfy_sched -f $(SCHED_F)
+	@echo "== lint: slang passed"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "== elab: yosys read_slang, latch, loop, driver checks"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
+	@echo "== elab passed"
+
+test: test-unit test-top
+
+test-unit:
+	$(PYTHON) scripts/run_unit_tests.py
+
+test-top:
+	$(PYTHON) dv/run_tests.py
+
+model:
+	bash dv/murphi/run_models.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --all
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --ci
+
+clean:
+	rm -rf $(BUILD)
