@@ -134,7 +134,7 @@ bfy_wdata_path, bfy_rdata_path and bfy_lat_mon
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The write path watches the issue bus for WR, takes the requestor's staged
-line in the following cycle (``wdp_port_wstage_take``), and schedules
+line in the same cycle (``wdp_port_wstage_take``), and schedules
 ``dfi_wrdata_en`` and ``dfi_wrdata`` from ``cfg_dfi_timing``. The read path
 watches for RD, pushes a tag with its expected data clock into a FIFO, and
 matches ``dfi_rddata_valid`` against the head. Both report completions to

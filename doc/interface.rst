@@ -315,8 +315,12 @@ burst are taken in the order their first beat reaches them. A write line is
 written under the union of its beats' strobes, and its other bytes are
 masked on DFI. An INCR burst must not cross a 4 KB boundary, as AXI requires.
 
-A FIXED burst is answered with SLVERR, makes no DRAM access, and has its W
-beats consumed. An exclusive access is performed as a normal access and
+A FIXED burst, a burst with a reserved burst type, an ``awsize`` or
+``arsize`` above 16 bytes, or a WRAP burst whose length is not 2, 4, 8 or 16
+is answered with SLVERR (read data zero), makes no DRAM access, and has its W
+beats consumed. WLAST is not used: the burst length decides where a write
+burst ends. An INCR burst that crosses a 4 KB boundary, which AXI forbids,
+wraps its beat addresses inside the 4 KB page. An exclusive access is performed as a normal access and
 answered OKAY. A port returns R beats in AR order and B responses in AW
 order, whatever the IDs. ``rid`` and ``bid`` echo the request's ID.
 
@@ -329,13 +333,17 @@ handshake. Every port has its own read-return buffer of 8 lines and write
 buffer of 8 lines.
 
 The port accepts W beats only of bursts whose AW it has accepted, and only
-into a free line of its write buffer. A write buffer line is freed once its
-data has been sent on DFI, or at once for a FIXED or out-of-range line.
+into a free line of its write buffer. A write-buffer line is taken by the
+first W beat that touches it and freed in the cycle after its data has been
+sent on DFI. W beats of a burst that makes no DRAM access store nothing and
+take no line, but they wait while all 8 lines are taken. Read-return lines
+are reserved lowest free index first.
 
 All ready outputs are low while ``rst_n`` is asserted and until
 ``STATUS.INIT_DONE`` is set, and while ``STATUS.RESEQ_BUSY`` is set. During
 a drain (below) AWREADY is low, and ARREADY is low except as the drain rule
-allows.
+allows. WREADY stays available during a drain, so that accepted writes can
+finish.
 
 Port stream
 ~~~~~~~~~~~
@@ -353,13 +361,21 @@ the stream per cycle.
 * When a read line and a write line are both ready, the write line enters.
   Otherwise the oldest ready line of the waiting kind enters. Lines of one
   kind enter in burst order.
-* An out-of-range line or a line of a FIXED burst enters no stream. It is
-  answered in its turn among the responses.
+* A burst that makes no DRAM access enters no stream. It is answered in its
+  turn among the responses. Out of range is judged per burst from its start
+  address, which gives the per-line answer for every burst that keeps the
+  4 KB rule. DECERR takes precedence over SLVERR.
 
 A line that enters the stream in cycle ``s`` enters its command generator in
 cycle ``s + 2`` (the address-mapper stage). The command generator holds its
 current access and up to two waiting accesses. While they are full, the
-stream does not advance.
+stream does not advance, up to two lines wait inside the port, and the
+``s + 2`` figure then holds from the cycle the generator has room.
+
+The port *stages* the data of its oldest write line that has entered the
+stream and whose WR has not been taken. A line is staged in cycle ``s + 2``
+when no older write is staged, and otherwise in the cycle after the older
+write's WR is on DFI.
 
 Same-address outcome
 ~~~~~~~~~~~~~~~~~~~~
@@ -375,9 +391,12 @@ response has been sent, and a master that needs the new data waits for B.
 Responses
 ~~~~~~~~~
 
-A read line's beats leave on R once its data is in the read-return buffer.
-The B response of a write burst is sent in the cycle after the last of its
-lines has completed (data sent on DFI) at the earliest. The response of a
+A read line's first R beat is valid 4 cycles after the line completes (see
+Read data) at the earliest, and the beats of consecutive lines follow one per
+cycle. The B response of a write burst is valid in the cycle after the last
+of its lines has completed (data sent on DFI) at the earliest. A burst that
+makes no DRAM access gets its B response 2 cycles after its last W beat, or
+its first R beat 2 cycles after its AR, at the earliest. The response of a
 burst is the worst of its lines, DECERR over SLVERR over OKAY.
 
 .. list-table::
@@ -438,9 +457,11 @@ following.
      * - PRE
        - ACT + ``tRAS``, RD + ``tRTP``, WR + ``CWL`` + 4 + ``tWR``
 
-* A WR enters only once its port has staged its data.
-* No refresh is pending, or the access started before the due cycle and the
-  command is its RD or WR (see Refresh).
+* For a WR, ``E >= 4 (w + 2)``, where ``w`` is the first cycle in which its
+  port has its data staged.
+* No refresh hold is in force, or the access started before the due cycle
+  and the command is its RD or WR (see Refresh). For a command that waited
+  for a refresh, ``d`` in the first rule is the cycle of the REF.
 
 Global FIFO arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,11 +476,11 @@ command on DFI before ``N``.
    * - Command
      - Rank constraint, ``_L`` within one bank group, ``_S`` across groups
    * - ACT
-     - last ACT + ``tRRD_S`` or ``tRRD_L``, fourth-last ACT + ``tFAW``
+     - every earlier ACT + ``tRRD_S`` or ``tRRD_L``, fourth-last ACT + ``tFAW``
    * - RD
-     - last RD or WR + ``tCCD_S`` or ``tCCD_L``, last WR + ``CWL`` + 4 + ``tWTR_S`` or ``tWTR_L``
+     - every earlier RD or WR + ``tCCD_S`` or ``tCCD_L``, every earlier WR + ``CWL`` + 4 + ``tWTR_S`` or ``tWTR_L``
    * - WR
-     - last RD or WR + ``tCCD_S`` or ``tCCD_L``, last RD + ``tRTW``
+     - every earlier RD or WR + ``tCCD_S`` or ``tCCD_L``, every earlier RD + ``tRTW``
    * - PRE
      - none
 
@@ -505,9 +526,12 @@ expected with ``dfi_rddata_valid`` high at clocks ``X`` to ``X + 3``, where
 access *completes* in the cycle that holds clock ``X + 3``.
 
 If ``dfi_rddata_valid`` is low at any of those four clocks, the line is
-answered with SLVERR and ``ERR.RD_MISSING`` is set. Read data valid at a
-clock that no outstanding RD expects is dropped and sets ``ERR.RD_STRAY``.
-Read data valid is ignored while ``STATUS.INIT_DONE`` is clear.
+answered with SLVERR and zero data, and ``ERR.RD_MISSING`` is set. Read data
+valid at a clock that no outstanding RD expects is dropped and sets
+``ERR.RD_STRAY``. The rule is per clock, so a late burst that runs into the
+window of the next RD is taken as that RD's data. Read data valid is ignored
+while ``STATUS.INIT_DONE`` is clear. On clocks without write data,
+``dfi_wrdata`` and ``dfi_wrdata_mask`` are zero.
 
 Smallest supported DFI timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -530,6 +554,17 @@ latency at or under its bound is never counted.
 For every completed access, ``MAXLAT`` of its requestor and class is raised
 to its latency if larger. A requestor's reads complete in start order and so
 do its writes.
+
+The compare also runs in the completion cycle, so a latency of bound + 1 is
+counted. An access that becomes its requestor's oldest after its age has
+passed the bound is counted in that cycle. A ``BOUND`` write takes effect at
+once. When a requestor's oldest read and oldest write first exceed their
+bounds in the same cycle, ``VIOL_CNT`` rises by 2. ``CTRL.MON_EN`` gates only
+the violation count and ``VIOL``, and an access whose first excess falls
+while it is clear is never counted. ``VIOL`` and ``VIOL_CNT`` change 2 cycles
+after the first excess, ``MAXLAT`` 2 cycles after the completion and
+``REF_MAX`` 1 cycle after the REF. ``MON_CLEAR`` takes effect at the end of
+its cycle, and an update in the same cycle is kept.
 
 A black-box testbench computes each latency from the port events and DFI as
 follows. An access's entry cycle is two cycles after its stream entry (see
@@ -572,6 +607,12 @@ while ``STATUS.DRAINED`` is set. Otherwise the write ends with PSLVERR and
 starts nothing. A second initialization first clears ``STATUS.INIT_DONE``
 and closes the ports.
 
+Every wait ends in the first cycle ``e`` with ``4 e >= 4 d + W`` and
+``e >= d + 1``, where ``d`` is the cycle of the event it is counted from and
+``W`` the wait in clocks (``T_RESET_CYC`` and ``T_CKE_CYC`` count cycles, and
+a value of 0 acts as 1). ``dfi_init_start`` is high from the cycle after the
+start until ``I``. ``CTRL.TRAIN_EN`` is sampled when the ZQCL wait ends.
+
 Refresh
 ~~~~~~~
 
@@ -584,13 +625,23 @@ From the due cycle on, the refresh is pending and the engine drains.
 * A PRE or ACT in the FIFO is withdrawn and enters again after the refresh.
 * The RD or WR of an access that started before the due cycle still enters
   and issues. Nothing else enters the FIFO.
-* PREA is placed at the first phase-0 clock of a cycle after the cycle of
-  the last such RD or WR, at which ``tRAS``, ``tRTP`` and write recovery
-  allow a PRE to every bank.
-* REF is placed ``tRP`` after PREA, at phase 0. The refresh stays pending
-  until ``tRFC`` after the REF. No command is on DFI in between.
+* PREA is on DFI at phase 0 of the first cycle ``c >= max(D + 2, L + 2)`` at
+  which ``tRAS``, ``tRTP`` and write recovery allow a PRE to every bank,
+  where ``D`` is the due cycle and ``L`` the cycle of the last such RD or WR
+  (``c >= D + 2`` when there is none).
+* REF is on DFI at the first phase-0 clock at or after PREA + ``tRP``. No
+  command is on DFI in between. The *hold* (only pre-due RD and WR enter)
+  runs from the due cycle until the REF is on DFI.
+* The first ACT after the refresh is legal at REF + ``tRFC``. The refresh
+  stays pending, for the class rule, until the first cycle ``c`` with
+  ``4 c >= REF + tRFC``.
 * After the refresh every bank is idle, and every generator chooses its
   command again from the idle state.
+
+A refresh that falls due while another is pending is served next, with its
+own delay, and at most one is held this way. This never happens while
+``tREFI`` / 4 cycles is longer than a whole refresh, which every bound
+assumes.
 
 The due-to-REF delay (REF cycle minus due cycle) is kept in ``REF_MAX``. A
 delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``. Each bound covers at most
@@ -603,9 +654,18 @@ When ``CTRL.DRAIN_REQ`` is cleared after a write to a mode register, ``CL``,
 ``CWL`` or a partition register, ``STATUS.RESEQ_BUSY`` is set and the
 engine places PREA, at phase 0 once every bank allows a PRE. After a mode
 register, ``CL`` or ``CWL`` write it then places MRS to MR3, MR6, MR5, MR4,
-MR2, MR1 and MR0 with ``tMRD`` between and ``tMOD`` after, with MR0's DLL
-reset bit (A8) cleared, and without MR6 while ``CTRL.TRAIN_EN`` is set.
-``STATUS.RESEQ_BUSY`` then clears and the ports open. Refresh goes on during
+MR2, MR1 and MR0, the first ``tRP`` after PREA, with ``tMRD`` between and
+``tMOD`` after, with MR0's DLL reset bit (A8) cleared, and without MR6 while
+``CTRL.TRAIN_EN`` is set. ``STATUS.RESEQ_BUSY`` then clears (``tRP`` after
+PREA when no MRS is needed) and the ports open. A reconfiguration waits for
+a pending refresh, and a refresh that falls due during it waits until it
+ends.
+
+A reconfiguration is armed by an accepted write to a mode register, ``CL``,
+``CWL`` or a ``PART`` register while ``CTRL.DRAIN_REQ`` is set, and it starts
+when a ``CTRL`` write clears ``DRAIN_REQ`` while ``STATUS.INIT_DONE`` is set.
+An accepted ``INIT_START`` disarms it, because initialization writes every
+mode register. Refresh goes on during
 a drain on its schedule.
 
 Drain
@@ -616,8 +676,9 @@ low too, except on a port that holds an accepted write burst whose W data
 is still incomplete, where AR is accepted as usual, because its master may
 need read data to finish the write. ``STATUS.DRAINED`` is set once
 ``CTRL.DRAIN_REQ`` is set and every accepted access has finished its DRAM
-access (write data sent, read data in the return buffer), no refresh is
-pending and no reconfiguration runs. R beats and B responses may still be
+access (write data sent, read data in the return buffer), every accepted
+write burst has all its W beats, no refresh is pending, and neither a
+reconfiguration nor an initialization runs. R beats and B responses may still be
 waiting for their masters.
 
 Resets
@@ -638,7 +699,11 @@ Resets
        An AXI request presented in the first cycle after the release waits
        with its ready low.
    * - APB transfer while the core is in reset
-     - Completes with PSLVERR, reads zero, writes nothing.
+     - Completes with PSLVERR, reads zero, writes nothing. This also holds
+       for about two ``pclk`` cycles after ``rst_n`` is released, until the
+       release has reached the APB side. A transfer in flight when the core
+       reset is asserted ends with PSLVERR, or normally if the core had
+       already answered it.
    * - ``presetn`` asserted
      - The APB transfer in progress is abandoned. A write whose crossing had
        started into the core completes there exactly once; one that had
@@ -646,6 +711,8 @@ Resets
    * - ``presetn`` released
      - ``apb_pready`` is held low for the first two ``pclk`` cycles, so a
        transfer started in the first cycle waits, then completes normally.
+       A transfer also waits for a write still crossing from before the
+       reset.
 
 Registers
 ---------
@@ -659,6 +726,12 @@ register, writes a read-only register, writes with ``apb_pstrb`` other than
 ``4'hF``, writes a value with a bit set outside its fields, writes a value
 below a field's minimum, writes a drain-only register while it may not be
 written, or when the core is in reset.
+
+The checks are made in this order, and the first that fails decides: an
+unmapped or read-only register, the strobes, bits outside the fields, a
+value below a minimum, a drain-only register, ``INIT_START`` legality, then
+the ``PART`` rules. A refused ``INIT_START`` refuses the whole ``CTRL``
+write.
 
 *Drain-only* registers may be written only while ``STATUS.DRAINED`` is set,
 or before the first initialization (``STATUS.INIT_DONE`` and

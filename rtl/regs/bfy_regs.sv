@@ -392,8 +392,10 @@ module bfy_regs
       (region == REGION_MR) || (region == REGION_PART);
 
   // derive drain and initialization state
+  // An initialization in progress is never drained, so neither a second
+  // INIT_START nor a drain-only write can land in the middle of it.
   assign idle_all = sched_regs_idle && (&port_regs_idle) && wdp_regs_idle && rdp_regs_idle &&
-      !sched_regs_ref_pending && !sched_regs_reseq_busy;
+      !sched_regs_ref_pending && !sched_regs_reseq_busy && !sched_regs_init_busy;
   assign drained = drain_req_q && idle_all;
   assign pre_init = !sched_regs_init_done && !sched_regs_init_busy && !init_start_q;
   assign drain_legal = drained || pre_init;
