@@ -20,6 +20,7 @@ API
     await env.drain(), await env.undrain()
     await env.core_reset(cycles=8), await env.apb_reset(cycles=4)
     await env.reinitialize(bounds=None)    core reset, fresh scoreboards, bring-up
+    env.adopt_dram_contents()              scoreboards restart from the DRAM model's contents
     await env.cycles(n)                    wait n cycles of clk
     await env.wait_for_cycle(c)            wait for the end of cycle c
     env.add_listener(f), env.add_event_listener(f)
@@ -200,6 +201,18 @@ class Env:
         await ClockCycles(dut.clk, 4)
         self.log.info("resets released at cycle %d", self.cycle)
 
+    def adopt_dram_contents(self):
+        """Scoreboards take the DRAM model's present contents as the starting image of every port."""
+        snapshot = {location: bytes(line) for location, line in self.rank.storage.items()}
+
+        def background(bank, row, col_burst):
+            line = snapshot.get((bank, row, col_burst))
+            return line if line is not None else background_line(bank, row, col_burst)
+
+        for sb in self.sb:
+            sb.forget()
+            sb.background = background
+
     async def core_reset(self, cycles=8):
         self.log.info("core reset asserted at cycle %d", self.cycle)
         self.in_reset = True
@@ -207,7 +220,7 @@ class Env:
         await ClockCycles(self.dut.clk, cycles)
         for sb in self.sb:
             sb.reset()
-            sb.forget()
+        self.adopt_dram_contents()
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.log.info("core reset released at cycle %d", self.cycle)
@@ -218,7 +231,8 @@ class Env:
     async def reinitialize(self, bounds=None):
         """Core reset, fresh scoreboards and a new bring-up, for a second run in one test."""
         await self.core_reset()
-        self.sb = [PortScoreboard(r, self.part[r], background=None) for r in range(NUM_PORTS)]
+        self.sb = [PortScoreboard(r, self.part[r]) for r in range(NUM_PORTS)]
+        self.adopt_dram_contents()
         await self.bring_up(bounds=bounds)
 
     async def apb_reset(self, cycles=4, release=True):
@@ -329,6 +343,7 @@ class Env:
         self.checker.set_partition(part)
         for r, sb in enumerate(self.sb):
             sb.set_mask(part[r])
+        self.adopt_dram_contents()
 
     # checks
 

@@ -66,12 +66,11 @@ async def test_reinit_while_drained(dut):
     env.log.info("drain and initialize again")
     await env.drain()
     await env.write_reg("CTRL", env.ctrl_value(init_start=True, drain=True))
-    for sb in env.sb:
-        sb.forget()
+    env.adopt_dram_contents()
     await env.wait_status(regs.STATUS_INIT_DONE, value=0, limit=2000)
     await env.wait_status(regs.STATUS_INIT_DONE, limit=20_000)
     await env.undrain()
     assert env.checker.stats["init_sequences"] == 2, env.checker.report()
 
     await run_traffic(env, range(8), 10, seed=4, limit_cycles=40_000)
-    await env.final_checks(check_dram=False)
+    await env.final_checks()

@@ -62,7 +62,7 @@ async def test_core_reset_under_traffic(dut):
 
     for sb in env.sb:
         sb.reset()
-        sb.forget()
+    env.adopt_dram_contents()
     env.log.info("core reset released with requests waiting on ports 0 and 1")
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -83,7 +83,7 @@ async def test_core_reset_under_traffic(dut):
     response = await early_read
     assert response.resp == 0
     await run_traffic(env, range(8), 20, seed=131, limit_cycles=40_000)
-    await env.final_checks(check_dram=False)
+    await env.final_checks()
 
 
 @cocotb.test()

@@ -64,7 +64,7 @@ async def stall_run(env, stall_cycles):
     for port in others + [victim]:
         await port.join()
     report_latency(env)
-    await env.final_checks(check_dram=False)
+    await env.final_checks()
     return {sb.port: [(begin - start, end - begin) for begin, end, _ in sb.read_latencies] for sb in env.sb}
 
 
