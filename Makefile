@@ -60,3 +60,10 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# Implementation flow on ASAP7, outside CI
+synth:
+	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh synth
+
+pnr:
+	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr

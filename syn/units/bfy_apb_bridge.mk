@@ -1,0 +1,3 @@
+# APB bridge
+
+export CORE_UTILIZATION = 40

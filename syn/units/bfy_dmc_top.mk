@@ -1,0 +1,1 @@
+# Full design, synthesis and timing only

@@ -1,0 +1,3 @@
+# Latency monitor
+
+export CORE_UTILIZATION = 40

@@ -1,0 +1,3 @@
+# Read data path
+
+export CORE_UTILIZATION = 40

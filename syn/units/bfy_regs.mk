@@ -1,0 +1,3 @@
+# Register file
+
+export CORE_UTILIZATION = 40

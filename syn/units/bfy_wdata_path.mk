@@ -1,0 +1,3 @@
+# Write data path
+
+export CORE_UTILIZATION = 40
