@@ -1,5 +1,7 @@
 """Reference model attached to the top-level testbench."""
 
+from collections import deque
+
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
@@ -29,6 +31,7 @@ class ModelProbe:
         self._events = {}
         self._task = None
         self.ready_cycle = None
+        self.trace = deque(maxlen=300)
         env.add_listener(self._on_command)
         env.add_event_listener(self._on_event)
         env.axi_listeners.append(self._on_axi)
@@ -81,6 +84,10 @@ class ModelProbe:
                     self.log.error("model: %s", text)
 
         for port, channel, fields in self._axi.pop(cycle, []):
+            if channel in ("ar", "aw"):
+                self.trace.append(f"cycle {cycle}: port {port} {channel.upper()} addr 0x{fields[1]:x} beats {fields[2]} size {fields[3]} burst {fields[4]}")
+            elif channel in ("w", "r"):
+                self.trace.append(f"cycle {cycle}: port {port} {channel.upper()} last {fields[-1]}")
             if channel == "ar":
                 model.ar(port, fields[1], fields[2], fields[3], fields[4])
             elif channel == "aw":
@@ -92,9 +99,15 @@ class ModelProbe:
 
         expected = model.step()
         seen = sorted(self._commands.pop(cycle, []), key=lambda item: item[0])
+        for phase, command in seen:
+            self.trace.append(f"cycle {cycle}: DFI phase {phase} {command}")
         mismatch = self.compare.check(cycle, seen, expected)
         if mismatch is not None and self.compare.mismatch_count <= 5:
             self.log.error("model mismatch: %s", mismatch)
+        if mismatch is not None and self.compare.mismatch_count == 1:
+            self.log.info("events before the first mismatch:\n%s", "\n".join(self.trace))
+            recent = [access for access in model.accesses if access.stream_cycle >= cycle - 100]
+            self.log.info("model accesses of the last 100 cycles:\n%s", "\n".join(repr(access) for access in recent))
 
     # results
 

@@ -84,8 +84,9 @@ class IdealPorts:
     R beats from the cycle after a line completes.
     """
 
-    def __init__(self, model, traffic, rready_stall=None):
+    def __init__(self, model, traffic, rready_stall=None, write_lag=0):
         self.model = model
+        self.write_lag = write_lag
         self.part = model.part
         self.queue = {req: deque(traffic.get(req, [])) for req in range(NUM_REQ)}
         self.rready_stall = rready_stall or {}
@@ -135,7 +136,7 @@ class IdealPorts:
                 model.aw(req, burst.addr, burst.length, burst.size, burst.burst)
                 self.beats["aw"] += 1
                 state = {"burst": burst, "lines": burst_lines(burst.addr, burst.length, burst.size, burst.burst),
-                         "beats": 0, "valid": self._valid_lines(req, burst)}
+                         "beats": 0, "valid": self._valid_lines(req, burst), "from": cycle + self.write_lag}
                 self.writes[req].append(state)
                 self.w_pending[req].append(state)
             elif not burst.write and len(self.reads[req]) < OUTSTANDING:
@@ -148,7 +149,7 @@ class IdealPorts:
                 self.reads[req].append(state)
 
         # one W beat a cycle, into a free write buffer line
-        if self.w_pending[req]:
+        if self.w_pending[req] and self.w_pending[req][0]["from"] <= cycle:
             state = self.w_pending[req][0]
             burst = state["burst"]
             beat = state["beats"]
@@ -192,9 +193,9 @@ class IdealPorts:
                         self.reads[req].popleft()
 
 
-def run_model(model, traffic, cycles, checker=None, rready_stall=None, open_cycle=None, on_cycle=None):
+def run_model(model, traffic, cycles, checker=None, rready_stall=None, on_cycle=None, write_lag=0):
     """Drive the model with IdealPorts until traffic ends or the cycle limit, feeding an optional DFI checker."""
-    ports = IdealPorts(model, traffic, rready_stall)
+    ports = IdealPorts(model, traffic, rready_stall, write_lag)
     while model.cycle < cycles:
         cycle = model.cycle
         ports.drive(cycle, open_ports=model.t0 is not None and cycle >= model.t0)

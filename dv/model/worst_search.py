@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Search for the closed-write worst pattern with the reference model.
+
+The pattern puts the victim's closed write just ahead of a refresh. The
+victim first writes a row-hit line and then a line of another row in the
+same bank, so its PRE waits for write recovery. Every other requestor
+touches an idle bank of its own at a chosen cycle around the victim's
+writes, so its ACT competes with the victim's and its RD or WR joins the
+refresh drain, and follows with row hits that compete after the refresh.
+A hill climb over the cycles and the read or write choices maximizes the
+victim's latency in the model. The result is written as a test case file.
+"""
+
+import argparse
+import json
+import os
+import random
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+DV = os.path.dirname(HERE)
+sys.path[:0] = [DV, HERE]
+
+from bfy_model import BfyModel  # noqa: E402
+from bound_calc import BoundCalculator  # noqa: E402
+from env import params as param_sets  # noqa: E402
+from env.address import unmap  # noqa: E402
+from traffic import Burst, run_model  # noqa: E402
+
+T0 = 10
+WARM_UP = 400
+CLOSED_WRITE = 3
+
+# Starting point: ACTs of the other requestors just ahead of the victim's, read and write mixed
+START = (-32, [18, 17, 15, 17, 15, 17, 17, 17], [0, 0, 1, 0, 1, 0, 0, 0],
+         [[1], [1, 2], [0, 2, 2, 1], [2, 0], [1, 1], [0, 2, 1], [1, 2, 1], [1, 1]])
+
+
+def owned(mask):
+    return [bank for bank in range(16) if (mask >> bank) & 1]
+
+
+def bursts_of(params, victim, genome):
+    """Bursts of the pattern with their cycles relative to the due cycle."""
+    offset, deltas, types, tails = genome
+    part = params.part
+    bank = owned(part[victim])[0]
+    bursts = [
+        (victim, False, unmap(part[victim], bank, 1, 0), -WARM_UP),
+        (victim, True, unmap(part[victim], bank, 1, 1), offset),
+        (victim, True, unmap(part[victim], bank, 2, 2), offset),
+    ]
+    for req in range(8):
+        if req == victim or not part[req]:
+            continue
+        other = owned(part[req])[-1]
+        at = offset + deltas[req]
+        bursts.append((req, bool(types[req]), unmap(part[req], other, 3, 0), at))
+        for index, kind in enumerate(tails[req]):
+            row = 4 if index == 0 and kind == 2 else 3
+            bursts.append((req, bool(kind), unmap(part[req], other, row, 1 + index), at))
+    return bursts
+
+
+def evaluate(params, victim, bursts, write_lag=0):
+    model = BfyModel(params, train_en=False)
+    model.set_t0(T0)
+    due = T0 + -(-params.tREFI // 4)
+    traffic = {req: [] for req in range(8)}
+    for req, write, addr, at in bursts:
+        traffic[req].append(Burst(write, addr, 4, at=due + at))
+    run_model(model, traffic, due + 700, write_lag=write_lag)
+    latencies = [access.latency for access in model.completed if access.req == victim and access.klass == CLOSED_WRITE]
+    return max(latencies, default=0)
+
+
+def mutate(genome, rng):
+    offset, deltas, types, tails = genome
+    deltas, types, tails = list(deltas), list(types), [list(tail) for tail in tails]
+    choice = rng.randrange(6)
+    req = rng.randrange(8)
+    if choice == 0:
+        offset += rng.choice((-2, -1, 1, 2))
+    elif choice == 1:
+        deltas[req] += rng.choice((-2, -1, 1, 2))
+    elif choice == 2:
+        types[req] ^= 1
+    elif choice == 3 and tails[req]:
+        tails[req][rng.randrange(len(tails[req]))] = rng.randrange(3)
+    elif choice == 4 and len(tails[req]) < 4:
+        tails[req].append(rng.randrange(3))
+    elif choice == 5 and tails[req]:
+        tails[req].pop()
+    return offset, deltas, types, tails
+
+
+def search(params, victim, seed, iterations, write_lag=0, log=print):
+    rng = random.Random(seed)
+    best_genome = START
+    best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag)
+    log(f"start: victim latency {best} cycles")
+    for step in range(iterations):
+        genome = mutate(best_genome, rng)
+        if rng.random() < 0.4:
+            genome = mutate(genome, rng)
+        latency = evaluate(params, victim, bursts_of(params, victim, genome), write_lag)
+        if latency >= best:
+            if latency > best:
+                log(f"step {step}: victim latency {latency} cycles")
+            best, best_genome = latency, genome
+    return best, best_genome
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--set", default="ddr4_2933_jedec")
+    parser.add_argument("--victim", type=int, default=0)
+    parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--iterations", type=int, default=3000)
+    parser.add_argument("--write-lag", type=int, default=0, help="cycles from AW handshake to the first W handshake")
+    parser.add_argument("--output", default=os.path.join(DV, "tests", "cases", "closed_write_worst.json"))
+    args = parser.parse_args()
+
+    params = param_sets.load(args.set)
+    bound = BoundCalculator(params).table()[args.victim][CLOSED_WRITE]
+    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag)
+    print(f"{args.set}: victim {args.victim} closed write {best} cycles, bound {bound}, ratio {best / bound:.3f}")
+    case = {
+        "description": ("Closed-write worst pattern around one refresh, generated by dv/model/worst_search.py; "
+                        "cycles are relative to the due cycle of the refresh"),
+        "generator": f"dv/model/worst_search.py --set {args.set} --victim {args.victim} --seed {args.seed} "
+                     f"--iterations {args.iterations} --write-lag {args.write_lag}",
+        "set": args.set,
+        "victim": args.victim,
+        "model_latency": best,
+        "bound": bound,
+        "bursts": [{"port": req, "write": write, "addr": f"0x{addr:x}", "at": at}
+                   for req, write, addr, at in bursts_of(params, args.victim, genome)],
+    }
+    with open(args.output, "w", encoding="utf-8") as handle:
+        json.dump(case, handle, indent=1)
+        handle.write("\n")
+    print(f"written {os.path.relpath(args.output, os.getcwd())}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,80 @@
+"""Constructed closed-write worst pattern against the calculator's bound"""
+
+import json
+import os
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from model_common import model_checks, model_setup, rng_for
+from tb_common import LINE, pattern
+
+CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "closed_write_worst.json")
+TARGET = 0.90
+CLOSED_WRITE = 3
+
+# Shift of the whole pattern and of its writes against the model's cycles, one refresh each
+SHIFTS = [(0, 0), (-1, 0), (1, 0), (0, -1), (-1, -1), (-2, -1), (1, -1), (-2, 0)]
+
+
+async def launch(env, bursts, rng):
+    """Start every burst in its cycle without waiting for its response."""
+    pending = sorted(bursts, key=lambda burst: burst[0])
+    tasks = []
+    while pending:
+        await FallingEdge(env.dut.clk)
+        while pending and pending[0][0] <= env.cycle:
+            _, port, write, addr = pending.pop(0)
+            master = env.axi[port]
+            if write:
+                tasks.append(cocotb.start_soon(master.write(addr, pattern(rng, LINE))))
+            else:
+                tasks.append(cocotb.start_soon(master.read(addr, LINE)))
+    for task in tasks:
+        await task
+
+
+@cocotb.test()
+async def test_closed_write_tightness(dut):
+    with open(CASE, encoding="utf-8") as handle:
+        case = json.load(handle)
+    env, probe, bounds = await model_setup(dut, case["set"], max_cycles=60_000)
+    victim = case["victim"]
+    bound = bounds[victim][CLOSED_WRITE]
+    model = probe.model
+    params = env.params
+    rng = rng_for(7, "worst")
+    env.log.info("worst pattern for requestor %d on %s: model latency %d of bound %d when generated",
+                 victim, case["set"], case["model_latency"], case["bound"])
+    if case["bound"] != bound:
+        env.log.warning("the bound changed since the pattern was generated (%d then, %d now)", case["bound"], bound)
+
+    best = 0
+    number = 0
+    for attempt, (shift, write_shift) in enumerate(SHIFTS):
+        while True:
+            number += 1
+            due = model.t0 + -(-number * params.tREFI // 4)
+            if due + min(burst["at"] for burst in case["bursts"]) > env.cycle + 20:
+                break
+        bursts = [(due + burst["at"] + shift + (write_shift if burst["write"] else 0), burst["port"],
+                   burst["write"], int(burst["addr"], 0)) for burst in case["bursts"]]
+        await launch(env, bursts, rng)
+        while env.cycle < due + 700:
+            await FallingEdge(dut.clk)
+        latencies = [access.latency for access in model.completed
+                     if access.req == victim and access.klass == CLOSED_WRITE and abs(access.start - due) < 200]
+        latency = max(latencies, default=0)
+        best = max(best, latency)
+        env.log.info("attempt %d (shift %d, writes %d) at refresh %d: victim closed write %d cycles, %.3f of the bound, "
+                     "%d model mismatches so far", attempt, shift, write_shift, number, latency, latency / bound,
+                     probe.mismatch_count)
+
+    problems = await model_checks(env, probe, bounds)
+    seen = await env.read_reg(f"MAXLAT[{victim}][{CLOSED_WRITE}]")
+    ratio = seen / bound
+    env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, model %d, bound %d, ratio %.3f (target %.2f)",
+                 victim, seen, best, bound, ratio, TARGET)
+    if ratio < TARGET:
+        problems.append(f"worst pattern reached {seen} of {bound} cycles ({ratio:.3f}), below {TARGET:.2f} of the bound")
+    assert not problems, "\n".join(problems)
