@@ -51,9 +51,11 @@ module bfy_fifo #(
   end
 
   // store pushed entries, data path only
-  always_ff @(posedge clk) begin
-    if (push) begin
-      entry_q[wr_ptr_q] <= wr_data;
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (wr_ptr_q == PTR_W'(slot))) begin
+        entry_q[slot] <= wr_data;
+      end
     end
   end
 

@@ -26,13 +26,25 @@ module bfy_ram_1r1w #(
   end
 
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
+  logic [WIDTH-1:0] wr_bit_en;
   logic [WIDTH-1:0] rd_data_q;
 
-  // write under byte enables
-  always_ff @(posedge clk) begin
+  // expand byte enables to bit enables
+  always_comb begin
     for (int unsigned b = 0; b < NUM_BYTES; b++) begin
-      if (wr_en && wr_byte_en[b]) begin
-        mem_q[wr_addr][b*BYTE_W+:BYTE_W] <= wr_data[b*BYTE_W+:BYTE_W];
+      wr_bit_en[b*BYTE_W+:BYTE_W] = {BYTE_W{wr_byte_en[b]}};
+    end
+  end
+
+  // write each line under its own enable
+  for (genvar line = 0; line < DEPTH; line++) begin : g_line
+    logic line_wr_en;
+
+    assign line_wr_en = wr_en && (wr_addr == ADDR_W'(line));
+
+    always_ff @(posedge clk) begin
+      if (line_wr_en) begin
+        mem_q[line] <= (mem_q[line] & ~wr_bit_en) | (wr_data & wr_bit_en);
       end
     end
   end
