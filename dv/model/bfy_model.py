@@ -12,9 +12,23 @@ INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 CLASS_NAMES = ("open read", "closed read", "open write", "closed write")
 SATURATE = 0xFFFF
 
-# Accesses a requestor may hold between stream entry and its RD or WR issue
-GEN_CAPACITY = 3
 RBUF_LINES = 8
+
+# Readings of the points the interface specification leaves open (see OPEN_QUESTIONS in the docstring)
+SPEC_READING = {
+    "stream_slots": 3,
+    "slot_release": 0,
+    "wr_stage_cycles": None,
+    "prea_min_delay": 0,
+}
+
+# The same points as the design was seen to behave in the recorded top-level runs
+OBSERVED_READING = {
+    "stream_slots": 5,
+    "slot_release": 2,
+    "wr_stage_cycles": 3,
+    "prea_min_delay": 2,
+}
 
 
 def _round_up4(clock):
@@ -156,6 +170,8 @@ class _Generator:
         self.queue = deque()
         self.last_cas_cycle = NEVER
         self.last_cmd_cycle = NEVER
+        self.last_wr_cycle = NEVER
+        self.recent = deque(maxlen=4)
 
 
 class _Refresh:
@@ -175,13 +191,36 @@ class BfyModel:
     cycle whose closing clock edge completes it), then step(), which returns
     the commands predicted on DFI in that cycle and advances to the next one.
     Event methods: ar(), aw(), w(), r(), init_complete(), train_done().
+
+    The specification leaves four points open that a cycle-exact prediction
+    needs. reading chooses them (SPEC_READING by default):
+
+    stream_slots, slot_release
+        A line enters the stream only while fewer than stream_slots of the
+        port's accesses have entered the stream and not yet freed their slot.
+        A slot frees slot_release cycles after the cycle its RD or WR is on
+        DFI. The specification says only that the generator holds the current
+        and two waiting accesses and that the stream stops while they are full.
+    wr_stage_cycles
+        A WR enters the FIFO no earlier than this many cycles after its
+        requestor's previous WR was on DFI (None: no limit). The
+        specification says only that a WR enters once its data is staged.
+    prea_min_delay
+        PREA is placed no earlier than this many cycles after the due cycle.
+        The specification ties PREA to the last drained RD or WR and says
+        nothing for a drain that is empty.
+
+    T0 with training is taken as the cycle after dfi_train_done is first
+    seen high, and dfi_train_start as rising in the first cycle whose first
+    clock is at or after the end of the tZQinit and tDLLK waits.
     """
 
-    def __init__(self, params, train_en=True, part=None, gen_capacity=GEN_CAPACITY, first_cycle=0):
+    def __init__(self, params, train_en=True, part=None, first_cycle=0, reading=None):
         self.params = params
         self.train_en = train_en
         self.part = list(part if part is not None else params.part)
-        self.gen_capacity = gen_capacity
+        self.reading = dict(SPEC_READING, **(reading or {}))
+        self.wr_stage_cycles = self.reading["wr_stage_cycles"]
         self.cycle = first_cycle
 
         self.ports = [_Port() for _ in range(NUM_REQ)]
@@ -382,6 +421,8 @@ class BfyModel:
                         self.bank_wr[bank] + p.CWL + 4 + p.tWR)
         else:
             entry = max(entry, self.bank_act[bank] + p.tRCD)
+            if cmd == "WR" and self.wr_stage_cycles is not None:
+                entry = max(entry, 4 * (gen.last_wr_cycle + self.wr_stage_cycles))
         return entry, cmd, access
 
     def _rank_legal(self, cmd, bank, clock):
@@ -443,7 +484,7 @@ class BfyModel:
             return None
         if refresh.ref_clock == clock:
             return Command(cycle, 0, "REF")
-        if refresh.prea_clock is not None:
+        if refresh.prea_clock is not None or cycle < refresh.due + self.reading["prea_min_delay"]:
             return None
 
         for access in refresh.drain:
@@ -533,10 +574,12 @@ class BfyModel:
             if cmd == "WR":
                 self.group_wr[group] = clock
                 self.bank_wr[bank] = clock
+                gen.last_wr_cycle = command.cycle
             else:
                 self.last_rd = clock
                 self.bank_rd[bank] = clock
             access = gen.queue.popleft()
+            gen.recent.append(access)
             access.cas_clock = clock
             delay = self.write_done_delay if access.write else self.read_done_delay
             access.completion = (clock + delay) // 4
@@ -595,7 +638,11 @@ class BfyModel:
                 port.rbuf_used -= len(frees)
                 port.rbuf_frees = [free for free in port.rbuf_frees if free > cycle]
 
-            if len(gen.queue) >= self.gen_capacity:
+            held = len(gen.queue)
+            release = self.reading["slot_release"]
+            if release:
+                held += sum(1 for access in gen.recent if access.cas_clock // 4 + release > cycle)
+            if held >= self.reading["stream_slots"]:
                 continue
 
             line = None

@@ -38,6 +38,12 @@ NUM_REQ = 8
 NUM_CLASS = 4
 BOUND_MAX = 0xFFFF
 T_RRD_S_MIN = 4
+ACT_TO_ACT_MIN = 13
+
+# The victim's previous ACT, relative to clock 4 S: its RD or WR issued by clock 3 and entered no earlier than
+# two cycles after the ACT's cycle, so the ACT was at clock -2 at the latest (tRCD would give 3 - tRCD, which
+# would make the bound fall as tRCD grows)
+OWN_ACT_LATEST = -2
 CLASS_NAMES = ("open read", "closed read", "open write", "closed write")
 
 
@@ -138,50 +144,84 @@ class BoundCalculator:
 
     # activates
 
-    def act_race(self, entry, older, history):
-        """Issue clock of an ACT that enters at entry behind 'older' older ACTs, after the given history.
+    def act_sequence(self, entries, victim_entry):
+        """Issue clock of the victim's ACT after the given earlier and older ACTs.
 
-        Each ACT waits tRRD_L after the previous one and tFAW after the
-        fourth-last one. history lists the clocks of the ACTs issued before
-        entry, oldest first.
+        Every ACT is taken in entry order (an ACT that already issued counts
+        with its issue clock as entry) and issues at its entry, tRRD_L after
+        the previous ACT or tFAW after the fourth-last one, whichever is
+        latest. Treating an issued ACT as one that may still wait only makes
+        the result later. The victim's ACT comes last.
         """
         p = self.p
-        times = list(history)
-        for _ in range(older + 1):
-            following = [entry, times[-1] + p.tRRD_L if times else entry]
+        times = []
+        for entry in sorted(entries) + [victim_entry]:
+            following = [entry]
+            if times:
+                following.append(times[-1] + p.tRRD_L)
             if len(times) >= 4:
                 following.append(times[-4] + p.tFAW)
             times.append(max(following))
         return times[-1]
 
-    def act_wait(self, entry, interferers):
-        """Worst ACT issue of the victim, searched over history and older ACTs.
+    def act_history(self, entry, others, coupled_entries):
+        """The four latest ACTs of earlier accesses that can still matter.
 
-        The four ACTs before entry are as late as a legal history allows, the
-        last at entry - 1 and each earlier one T_RRD_S_MIN before it (the
-        smallest tRRD_S the registers accept, so the assumed history is never
-        earlier than a real one). An interferer whose ACT issued after
-        entry - tRCD - 5 must issue its RD or WR and start a new access
-        before its next ACT can enter, which is after entry, so such a near
-        history ACT and an older waiting ACT never come from one interferer.
-        Far history ACTs (at entry - tRCD - 5 or before) may. Every older PRE
-        or RD or WR can take the victim's phase once (one clock each).
+        An ACT of a requestor comes at least ACT_TO_ACT_MIN clocks after its
+        previous one: its RD or WR enters no earlier than two cycles after the
+        ACT's cycle, and the next access's ACT two cycles after that RD or WR
+        (tRCD + 5 also holds, but would make the bound fall as tRCD grows). A
+        coupled interferer's previous ACT is at least tRP + ACT_TO_ACT_MIN
+        (its other bank) or tRP + tRAS (the same bank) before its current
+        one, and the victim's previous ACT is at clock OWN_ACT_LATEST at the
+        latest. The four latest of these, at least T_RRD_S_MIN apart, are kept.
         """
         p = self.p
-        near_limit = entry - p.tRCD - 5
-        worst = 0
-        for near in range(min(4, interferers) + 1):
-            history = []
-            clock = entry - 1
-            for slot in range(4):
-                if slot >= near:
-                    clock = min(clock, near_limit)
-                history.insert(0, clock)
-                clock -= T_RRD_S_MIN
-            for older in range(interferers - near + 1):
-                issue = self.act_race(entry, older, history) + (interferers - near - older)
-                worst = max(worst, issue)
-        return worst
+        step = ACT_TO_ACT_MIN
+        candidates = []
+        for _ in range(others):
+            candidates += [entry - step, entry - 2 * step]
+        candidates += [time - p.tRP - min(p.tRAS, step) for time in coupled_entries]
+        candidates.append(OWN_ACT_LATEST)
+        history = []
+        for candidate in sorted(candidates, reverse=True):
+            if len(history) == 4:
+                break
+            history.append(candidate if not history else min(candidate, history[-1] - T_RRD_S_MIN))
+        return history
+
+    def pre_act_wait(self, pre_entry, interferers, terms=None):
+        """Worst PRE and ACT issue of the victim, searched over how the interferers split.
+
+        An interferer's PRE is older than the victim's (coupled), or its ACT
+        is older than the victim's ACT, or it holds an older RD or WR that can
+        take the victim's phase once (one clock). A coupled interferer's ACT
+        enters at its PRE + tRP (or tRC after its previous ACT), and the
+        coupled PREs issue one per cycle ahead of the victim's, so their ACTs
+        enter at least a cycle apart. Every other older ACT is taken to enter
+        with the victim's.
+        """
+        p = self.p
+        worst = None
+        for coupled in range(interferers + 1):
+            pre = self.pre_issue(pre_entry, coupled)
+            entry = max(pre + p.tRP, 4 * (_cycle(pre) + 2), OWN_ACT_LATEST + p.tRC)
+            coupled_entries = []
+            for index in range(1, coupled + 1):
+                earlier = 4 * (_cycle(pre) - index) + 3
+                coupled_entries.append(min(entry, max(earlier + max(p.tRP, p.tRC - p.tRAS), 4 * (_cycle(earlier) + 2))))
+            rest = interferers - coupled
+            history = self.act_history(entry, rest, coupled_entries)
+            for older in range(rest + 1):
+                act = self.act_sequence(history + coupled_entries + [entry] * older, entry) + rest - older
+                if worst is None or act > worst[2]:
+                    worst = (pre, entry, act, coupled, older)
+        if terms is not None:
+            terms["pre_issue"] = worst[0]
+            terms["act_entry"] = worst[1]
+            terms["act_issue"] = worst[2]
+            terms["act_split"] = worst[3:]
+        return worst[:3]
 
     def refresh_race(self, req, entry):
         """Issue clock of the victim's ACT after a refresh.
@@ -222,11 +262,11 @@ class BoundCalculator:
         """Entry of the victim's PRE.
 
         The victim's previous RD or WR issued at clock 3 at the latest, so its
-        write recovery (WR + CWL + 4 + tWR), tRTP and the tRAS of the ACT that
-        preceded it by tRCD or more can all hold the PRE back.
+        write recovery (WR + CWL + 4 + tWR), tRTP and the tRAS of the ACT before
+        it (OWN_ACT_LATEST) can all hold the PRE back.
         """
         p = self.p
-        return max(self.front(), 3 + p.CWL + 4 + p.tWR, 3 + p.tRTP, 3 - p.tRCD + p.tRAS)
+        return max(self.front(), 3 + p.CWL + 4 + p.tWR, 3 + p.tRTP, OWN_ACT_LATEST + p.tRAS)
 
     def pre_issue(self, entry, interferers):
         """Issue clock of a PRE entering at entry behind at most one older PRE per interferer.
@@ -265,9 +305,7 @@ class BoundCalculator:
         interferers = len(self.active) - 1
 
         pre_entry = self.pre_entry()
-        pre = self.pre_issue(pre_entry, interferers)
-        act_entry = max(pre + p.tRP, 4 * (_cycle(pre) + 2), 3 - p.tRCD + p.tRC)
-        act = self.act_wait(act_entry, interferers)
+        pre, act_entry, act = self.pre_act_wait(pre_entry, interferers)
         cas_entry = max(act + p.tRCD, 4 * (_cycle(act) + 2))
         cas = self.column_wait(cas_entry, interferers, interferers, kind)
         done = cas + self.data_delay(write)

@@ -5,7 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from model.bfy_model import NUM_REQ, BfyModel, Comparator
+from model.bfy_model import NUM_REQ, OBSERVED_READING, BfyModel, Comparator
 
 PREDICTED_EVENTS = ("reset_n_rise", "cke_rise", "train_start")
 
@@ -24,6 +24,11 @@ class ModelProbe:
         self.log = log or env.log
         self.model = BfyModel(env.params, train_en=env.train_en, part=env.part, first_cycle=env.cycle + 1)
         self.compare = Comparator(self.model, keep=keep)
+
+        # Second model with the open points read as the design was seen to behave, reported only
+        self.observed = BfyModel(env.params, train_en=env.train_en, part=env.part, first_cycle=env.cycle + 1,
+                                 reading=OBSERVED_READING)
+        self.observed_compare = Comparator(self.observed, keep=keep)
         self.event_mismatches = []
         self.seen_events = {}
         self._commands = {}
@@ -32,6 +37,7 @@ class ModelProbe:
         self._task = None
         self.ready_cycle = None
         self.trace = deque(maxlen=300)
+        self.record = []
         env.add_listener(self._on_command)
         env.add_event_listener(self._on_event)
         env.axi_listeners.append(self._on_axi)
@@ -70,7 +76,15 @@ class ModelProbe:
 
     def _step(self, cycle):
         model = self.model
-        for name in self._events.pop(cycle, []):
+        self.record.append([cycle, self._events.get(cycle, []), self._axi.get(cycle, []),
+                            [[phase, command] for phase, command in self._commands.get(cycle, [])]])
+        events = self._events.pop(cycle, [])
+        axi = self._axi.pop(cycle, [])
+        seen = sorted(self._commands.pop(cycle, []), key=lambda item: item[0])
+        self._feed(self.observed, events, axi)
+        self.observed_compare.check(cycle, seen, self.observed.step())
+
+        for name in events:
             self.seen_events.setdefault(name, cycle)
             if name == "init_complete":
                 model.init_complete()
@@ -83,7 +97,7 @@ class ModelProbe:
                     self.event_mismatches.append(text)
                     self.log.error("model: %s", text)
 
-        for port, channel, fields in self._axi.pop(cycle, []):
+        for port, channel, fields in axi:
             if channel in ("ar", "aw"):
                 self.trace.append(f"cycle {cycle}: port {port} {channel.upper()} addr 0x{fields[1]:x} beats {fields[2]} size {fields[3]} burst {fields[4]}")
             elif channel in ("w", "r"):
@@ -98,7 +112,6 @@ class ModelProbe:
                 model.r(port)
 
         expected = model.step()
-        seen = sorted(self._commands.pop(cycle, []), key=lambda item: item[0])
         for phase, command in seen:
             self.trace.append(f"cycle {cycle}: DFI phase {phase} {command}")
         mismatch = self.compare.check(cycle, seen, expected)
@@ -108,6 +121,37 @@ class ModelProbe:
             self.log.info("events before the first mismatch:\n%s", "\n".join(self.trace))
             recent = [access for access in model.accesses if access.stream_cycle >= cycle - 100]
             self.log.info("model accesses of the last 100 cycles:\n%s", "\n".join(repr(access) for access in recent))
+
+    @staticmethod
+    def _feed(model, events, axi):
+        for name in events:
+            if name == "init_complete":
+                model.init_complete()
+            elif name == "train_done":
+                model.train_done()
+        for port, channel, fields in axi:
+            if channel == "ar":
+                model.ar(port, fields[1], fields[2], fields[3], fields[4])
+            elif channel == "aw":
+                model.aw(port, fields[1], fields[2], fields[3], fields[4])
+            elif channel == "w":
+                model.w(port)
+            elif channel == "r":
+                model.r(port)
+
+    def dump(self, path):
+        """Write every cycle's port events and DFI commands for an offline replay of the model."""
+        import json
+
+        records = []
+        for cycle, events, axi, commands in self.record:
+            if events or axi or commands:
+                axi = [[port, channel, [fields[0], fields[1], fields[2], fields[3], fields[4]] if channel in ("ar", "aw") else []]
+                       for port, channel, fields in axi]
+                records.append([cycle, events, axi, commands])
+        with open(path, "w", encoding="utf-8") as handle:
+            json.dump({"set": self.env.params.to_dict(), "train_en": self.env.train_en, "part": self.env.part,
+                       "first_cycle": self.record[0][0] if self.record else 0, "records": records}, handle)
 
     # results
 
@@ -120,6 +164,9 @@ class ModelProbe:
         lines += [f"event mismatch: {text}" for text in self.event_mismatches]
         t0 = self.model.t0
         lines.append(f"predicted T0 {t0}, first ARREADY on port 0 in cycle {self.ready_cycle}")
+        observed = self.observed_compare
+        lines.append(f"with the observed readings of the open points: {observed.mismatch_count} mismatching cycles"
+                     + (f", first {observed.first}" if observed.first else ""))
         return "\n".join(lines)
 
     def latency_summary(self, bounds=None):

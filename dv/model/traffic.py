@@ -84,9 +84,10 @@ class IdealPorts:
     R beats from the cycle after a line completes.
     """
 
-    def __init__(self, model, traffic, rready_stall=None, write_lag=0):
+    def __init__(self, model, traffic, rready_stall=None, write_lag=0, launch_lag=0):
         self.model = model
         self.write_lag = write_lag
+        self.launch_lag = launch_lag
         self.part = model.part
         self.queue = {req: deque(traffic.get(req, [])) for req in range(NUM_REQ)}
         self.rready_stall = rready_stall or {}
@@ -129,7 +130,7 @@ class IdealPorts:
         model = self.model
         queue = self.queue[req]
 
-        if open_ports and queue and queue[0].at <= cycle:
+        if open_ports and queue and queue[0].at + self.launch_lag <= cycle:
             burst = queue[0]
             if burst.write and len(self.writes[req]) < OUTSTANDING:
                 queue.popleft()
@@ -193,9 +194,9 @@ class IdealPorts:
                         self.reads[req].popleft()
 
 
-def run_model(model, traffic, cycles, checker=None, rready_stall=None, on_cycle=None, write_lag=0):
+def run_model(model, traffic, cycles, checker=None, rready_stall=None, on_cycle=None, write_lag=0, launch_lag=0):
     """Drive the model with IdealPorts until traffic ends or the cycle limit, feeding an optional DFI checker."""
-    ports = IdealPorts(model, traffic, rready_stall, write_lag)
+    ports = IdealPorts(model, traffic, rready_stall, write_lag, launch_lag)
     while model.cycle < cycles:
         cycle = model.cycle
         ports.drive(cycle, open_ports=model.t0 is not None and cycle >= model.t0)

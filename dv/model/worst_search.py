@@ -21,7 +21,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 DV = os.path.dirname(HERE)
 sys.path[:0] = [DV, HERE]
 
-from bfy_model import BfyModel  # noqa: E402
+from bfy_model import OBSERVED_READING, SPEC_READING, BfyModel  # noqa: E402
 from bound_calc import BoundCalculator  # noqa: E402
 from env import params as param_sets  # noqa: E402
 from env.address import unmap  # noqa: E402
@@ -30,6 +30,13 @@ from traffic import Burst, run_model  # noqa: E402
 T0 = 10
 WARM_UP = 400
 CLOSED_WRITE = 3
+
+# Cycles between the bursts of one port, so that an AXI master sends each burst's data before the next address
+SPACING = 5
+
+# Testbench master timing: address handshake a cycle after the request, first W beat a cycle after AW
+LAUNCH_LAG = 1
+WRITE_LAG = 1
 
 # Starting point: ACTs of the other requestors just ahead of the victim's, read and write mixed
 START = (-32, [18, 17, 15, 17, 15, 17, 17, 17], [0, 0, 1, 0, 1, 0, 0, 0],
@@ -48,7 +55,7 @@ def bursts_of(params, victim, genome):
     bursts = [
         (victim, False, unmap(part[victim], bank, 1, 0), -WARM_UP),
         (victim, True, unmap(part[victim], bank, 1, 1), offset),
-        (victim, True, unmap(part[victim], bank, 2, 2), offset),
+        (victim, True, unmap(part[victim], bank, 2, 2), offset + SPACING),
     ]
     for req in range(8):
         if req == victim or not part[req]:
@@ -58,18 +65,18 @@ def bursts_of(params, victim, genome):
         bursts.append((req, bool(types[req]), unmap(part[req], other, 3, 0), at))
         for index, kind in enumerate(tails[req]):
             row = 4 if index == 0 and kind == 2 else 3
-            bursts.append((req, bool(kind), unmap(part[req], other, row, 1 + index), at))
+            bursts.append((req, bool(kind), unmap(part[req], other, row, 1 + index), at + SPACING * (index + 1)))
     return bursts
 
 
-def evaluate(params, victim, bursts, write_lag=0):
-    model = BfyModel(params, train_en=False)
+def evaluate(params, victim, bursts, write_lag=WRITE_LAG, launch_lag=LAUNCH_LAG, reading=None):
+    model = BfyModel(params, train_en=False, reading=reading)
     model.set_t0(T0)
     due = T0 + -(-params.tREFI // 4)
     traffic = {req: [] for req in range(8)}
     for req, write, addr, at in bursts:
         traffic[req].append(Burst(write, addr, 4, at=due + at))
-    run_model(model, traffic, due + 700, write_lag=write_lag)
+    run_model(model, traffic, due + 700, write_lag=write_lag, launch_lag=launch_lag)
     latencies = [access.latency for access in model.completed if access.req == victim and access.klass == CLOSED_WRITE]
     return max(latencies, default=0)
 
@@ -94,16 +101,16 @@ def mutate(genome, rng):
     return offset, deltas, types, tails
 
 
-def search(params, victim, seed, iterations, write_lag=0, log=print):
+def search(params, victim, seed, iterations, write_lag=WRITE_LAG, reading=None, log=print):
     rng = random.Random(seed)
     best_genome = START
-    best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag)
+    best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag, reading=reading)
     log(f"start: victim latency {best} cycles")
     for step in range(iterations):
         genome = mutate(best_genome, rng)
         if rng.random() < 0.4:
             genome = mutate(genome, rng)
-        latency = evaluate(params, victim, bursts_of(params, victim, genome), write_lag)
+        latency = evaluate(params, victim, bursts_of(params, victim, genome), write_lag, reading=reading)
         if latency >= best:
             if latency > best:
                 log(f"step {step}: victim latency {latency} cycles")
@@ -117,19 +124,23 @@ def main():
     parser.add_argument("--victim", type=int, default=0)
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--iterations", type=int, default=3000)
-    parser.add_argument("--write-lag", type=int, default=0, help="cycles from AW handshake to the first W handshake")
+    parser.add_argument("--write-lag", type=int, default=WRITE_LAG, help="cycles from AW handshake to the first W handshake")
+    parser.add_argument("--reading", choices=("observed", "spec"), default="observed",
+                        help="model readings of the open points; the pattern is stimulus, so it is built for the "
+                             "behaviour the design was seen to follow")
     parser.add_argument("--output", default=os.path.join(DV, "tests", "cases", "closed_write_worst.json"))
     args = parser.parse_args()
 
     params = param_sets.load(args.set)
     bound = BoundCalculator(params).table()[args.victim][CLOSED_WRITE]
-    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag)
+    reading = OBSERVED_READING if args.reading == "observed" else SPEC_READING
+    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, reading)
     print(f"{args.set}: victim {args.victim} closed write {best} cycles, bound {bound}, ratio {best / bound:.3f}")
     case = {
         "description": ("Closed-write worst pattern around one refresh, generated by dv/model/worst_search.py; "
                         "cycles are relative to the due cycle of the refresh"),
         "generator": f"dv/model/worst_search.py --set {args.set} --victim {args.victim} --seed {args.seed} "
-                     f"--iterations {args.iterations} --write-lag {args.write_lag}",
+                     f"--iterations {args.iterations} --write-lag {args.write_lag} --reading {args.reading}",
         "set": args.set,
         "victim": args.victim,
         "model_latency": best,

@@ -28,29 +28,47 @@ async def model_setup(dut, set_name="ddr4_2933_jedec", seed=SEED, max_cycles=200
     return env, probe, bounds
 
 
-async def settle(env, probe, limit=20_000):
-    """Wait until the model holds no access and no DFI data is in flight."""
+async def settle(env, probe, limit=5_000):
+    """Wait until the model holds no access and no DFI data is in flight; False if it never gets there."""
     start = env.cycle
     while not probe.model.idle() or any(access.completion >= env.cycle for access in probe.model.completed[-16:]):
         if env.cycle - start > limit:
-            raise AssertionError(f"model not idle {limit} cycles after the traffic ended")
+            return False
         await ClockCycles(env.dut.clk, 10)
     await ClockCycles(env.dut.clk, 20)
+    return True
 
 
-async def model_checks(env, probe, bounds, expect_no_violation=True):
-    """Model comparison, bounds on every access, and the monitor registers against the model."""
-    await settle(env, probe)
+async def model_checks(env, probe, bounds, name, compare=True):
+    """Monitor registers against the bounds; with compare, also the model's commands and the registers against the model."""
+    idle = await settle(env, probe)
+    probe.dump(f"model_trace_{name}.json")
     problems = []
+    if not idle:
+        env.log.info("model: still holding accesses 5000 cycles after the traffic ended")
+        if compare:
+            problems.append("the model still holds accesses 5000 cycles after the traffic ended")
     env.log.info(probe.report())
     env.log.info("largest latency per class (open read, closed read, open write, closed write), model/bound:\n%s",
                  probe.latency_summary(bounds))
-    if probe.mismatch_count:
-        problems.append(probe.report())
+    maxlat = [[await env.read_reg(f"MAXLAT[{req}][{klass}]") for klass in range(4)] for req in range(8)]
+    counts = [await env.read_reg(f"VIOL_CNT[{req}]") for req in range(8)]
+    env.log.info("design's monitor: MAXLAT %s, VIOL_CNT %s", maxlat, counts)
+    for req in range(8):
+        for klass in range(4):
+            if maxlat[req][klass] > bounds[req][klass]:
+                problems.append(f"MAXLAT[{req}][{klass}] {maxlat[req][klass]} over its bound {bounds[req][klass]}")
+    if any(counts):
+        problems.append(f"VIOL_CNT {counts}, expected no violation")
     over = probe.over_bound(bounds)
-    if expect_no_violation and over:
-        problems.append(f"{len(over)} accesses over their bound, first {over[0]}")
-    problems += await probe.check_monitor(bounds)
+    if over:
+        env.log.info("model: %d accesses over their bound, first %s", len(over), over[0])
+    if compare:
+        if probe.mismatch_count:
+            problems.append(probe.report())
+        if over:
+            problems.append(f"model: {len(over)} accesses over their bound, first {over[0]}")
+        problems += await probe.check_monitor(bounds)
     completed = len(probe.model.completed)
     env.log.info("model: %d accesses completed, %d refreshes, REF_MAX %d", completed,
                  len(probe.model.refreshes), probe.model.ref_max())

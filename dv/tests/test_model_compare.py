@@ -17,7 +17,7 @@ async def test_model_single_port(dut):
     await port.join()
     env.log.info("single port: traffic done in %d cycles, %d model mismatches so far", env.cycle - start,
                  probe.mismatch_count)
-    problems = await model_checks(env, probe, bounds)
+    problems = await model_checks(env, probe, bounds, "single_port")
     assert not problems, "\n".join(problems)
 
 
@@ -33,7 +33,7 @@ async def test_model_eight_ports(dut, set_name):
         await port.join()
     env.log.info("%s: traffic done in %d cycles, %d model mismatches so far", set_name, env.cycle - start,
                  probe.mismatch_count)
-    problems = await model_checks(env, probe, bounds)
+    problems = await model_checks(env, probe, bounds, f"eight_ports_{set_name}")
     assert not problems, "\n".join(problems)
 
 
@@ -65,7 +65,7 @@ async def test_model_r1_two_requestors(dut):
     hits = [access for access in probe.model.completed if access.req == 0 and access.klass == 0]
     slow = [access for access in hits if access.latency != unloaded]
     env.log.info("R1: %d row-hit reads of requestor 0, unloaded latency %d cycles, %d slower", len(hits), unloaded, len(slow))
-    problems = await model_checks(env, probe, bounds)
+    problems = await model_checks(env, probe, bounds, "r1")
     if len(hits) < 14:
         problems.append(f"only {len(hits)} row-hit reads of requestor 0 seen")
     if slow:

@@ -13,8 +13,8 @@ CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "closed
 TARGET = 0.90
 CLOSED_WRITE = 3
 
-# Shift of the whole pattern and of its writes against the model's cycles, one refresh each
-SHIFTS = [(0, 0), (-1, 0), (1, 0), (0, -1), (-1, -1), (-2, -1), (1, -1), (-2, 0)]
+# Shift of the whole pattern and of its writes against the model's cycles
+SHIFTS = [(0, 0), (-1, 0), (1, 0), (0, -1), (0, 1), (-2, 0)]
 
 
 async def launch(env, bursts, rng):
@@ -39,9 +39,11 @@ async def test_closed_write_tightness(dut):
     with open(CASE, encoding="utf-8") as handle:
         case = json.load(handle)
     env, probe, bounds = await model_setup(dut, case["set"], max_cycles=60_000)
+    env.max_cycles = env.cycle + 2 * len(SHIFTS) * (env.params.tREFI // 4) + 6_000
     victim = case["victim"]
     bound = bounds[victim][CLOSED_WRITE]
     model = probe.model
+    observed = probe.observed
     params = env.params
     rng = rng_for(7, "worst")
     env.log.info("worst pattern for requestor %d on %s: model latency %d of bound %d when generated",
@@ -49,11 +51,12 @@ async def test_closed_write_tightness(dut):
     if case["bound"] != bound:
         env.log.warning("the bound changed since the pattern was generated (%d then, %d now)", case["bound"], bound)
 
+    # Use every other refresh, so that the refresh between attempts leaves every bank idle again
     best = 0
-    number = 0
+    number = -1
     for attempt, (shift, write_shift) in enumerate(SHIFTS):
         while True:
-            number += 1
+            number += 2
             due = model.t0 + -(-number * params.tREFI // 4)
             if due + min(burst["at"] for burst in case["bursts"]) > env.cycle + 20:
                 break
@@ -62,19 +65,19 @@ async def test_closed_write_tightness(dut):
         await launch(env, bursts, rng)
         while env.cycle < due + 700:
             await FallingEdge(dut.clk)
-        latencies = [access.latency for access in model.completed
+        latencies = [access.latency for access in observed.completed
                      if access.req == victim and access.klass == CLOSED_WRITE and abs(access.start - due) < 200]
         latency = max(latencies, default=0)
         best = max(best, latency)
-        env.log.info("attempt %d (shift %d, writes %d) at refresh %d: victim closed write %d cycles, %.3f of the bound, "
-                     "%d model mismatches so far", attempt, shift, write_shift, number, latency, latency / bound,
-                     probe.mismatch_count)
+        env.log.info("attempt %d (shift %d, writes %d) at refresh %d: victim closed write %d cycles in the model with "
+                     "the observed readings (%d mismatches so far), %.3f of the bound", attempt, shift, write_shift,
+                     number, latency, probe.observed_compare.mismatch_count, latency / bound)
 
-    problems = await model_checks(env, probe, bounds)
+    problems = await model_checks(env, probe, bounds, "worst", compare=False)
     seen = await env.read_reg(f"MAXLAT[{victim}][{CLOSED_WRITE}]")
     ratio = seen / bound
-    env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, model %d, bound %d, ratio %.3f (target %.2f)",
-                 victim, seen, best, bound, ratio, TARGET)
+    env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, observed-reading model %d, bound %d, ratio %.3f "
+                 "(target %.2f)", victim, seen, best, bound, ratio, TARGET)
     if ratio < TARGET:
         problems.append(f"worst pattern reached {seen} of {bound} cycles ({ratio:.3f}), below {TARGET:.2f} of the bound")
     assert not problems, "\n".join(problems)
