@@ -24,7 +24,8 @@ module bfy_cmd_gen
     input  logic        [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_rdwr_ok_d,
     input  logic        [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_pre_ok_d,
     input  logic                                        ref_gen_pending,
-    input  logic                                        ref_gen_due,
+    input  logic                                        ref_gen_due_early,
+    input  logic                                        ref_gen_owed,
     output bfy_slot_t                                   gen_arb_slot,
     output logic                                        gen_arb_withdraw,
     output logic                                        gen_ref_busy,
@@ -97,13 +98,11 @@ module bfy_cmd_gen
   logic slot_enter_q;
   logic cmd_wait_q;
   logic cmd_wait_d;
-  logic hold_q;
-  logic hold_d;
+  logic hold_next;
 
   // issue bus decode
   logic own_issue;
   logic own_column;
-  logic ref_issue;
 
   // access flow
   logic finish;
@@ -132,11 +131,10 @@ module bfy_cmd_gen
   logic [TIMER_W-1:0] cur_timer;
   logic cur_hit_d;
 
-  // watch the issue bus for own commands and REF
+  // watch the issue bus for own commands
   always_comb begin
     own_issue  = 1'b0;
     own_column = 1'b0;
-    ref_issue  = 1'b0;
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
       if (sched_issue[p].valid && (sched_issue[p].req == REQ_CODE)) begin
         if (row_command(sched_issue[p].cmd) || column_command(sched_issue[p].cmd)) begin
@@ -145,9 +143,6 @@ module bfy_cmd_gen
         if (column_command(sched_issue[p].cmd)) begin
           own_column = 1'b1;
         end
-      end
-      if (sched_issue[p].valid && (sched_issue[p].cmd == CMD_REF)) begin
-        ref_issue = 1'b1;
       end
     end
   end
@@ -182,25 +177,25 @@ module bfy_cmd_gen
   assign ready_d = (held_d != HELD_MAX);
 
   // An access that starts while a refresh is pending waits for that refresh. The
-  // flag clears when the refresh ends or the next one falls due.
+  // flag clears when the pending period ends, and a refresh queued behind
+  // another keeps it, because no such access can hold an open row then.
   assign cur_d = start ? start_acc : cur_q;
   assign cur_valid_d = start || (cur_valid_q && !finish);
-  assign cur_window_d = start ? ref_gen_pending : (cur_window_q && ref_gen_pending && !ref_gen_due);
+  assign cur_window_d = start ? ref_gen_pending : (cur_window_q && ref_gen_pending);
 
-  // hold from the due cycle until REF is on DFI, the bank timers take over after
-  assign hold_d = (hold_q || ref_gen_due) && !ref_issue;
+  // Hold entries of the next cycle from the early due pulse until the REF is on
+  // DFI. The owed flag falls in the REF cycle, and the bank timers take over.
+  assign hold_next = ref_gen_due_early || ref_gen_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q  <= 1'b0;
       cur_window_q <= 1'b0;
       ready_q      <= 1'b0;
-      hold_q       <= 1'b0;
     end else begin
       cur_valid_q  <= cur_valid_d;
       cur_window_q <= cur_window_d;
       ready_q      <= ready_d;
-      hold_q       <= hold_d;
     end
   end
 
@@ -229,14 +224,15 @@ module bfy_cmd_gen
     end
   end
 
-  // WR waits for staged data, a pending refresh admits only pre-due RD and WR
+  // WR waits for staged data, a refresh hold admits only pre-due RD and WR
   assign next_staged = (next_cmd != CMD_WR) || port_gen_wstage_valid;
-  assign next_allowed = !hold_d || (column_command(next_cmd) && !cur_window_d);
+  assign next_allowed = !hold_next || (column_command(next_cmd) && !cur_window_d);
 
-  // Drop a row command that would enter in the due cycle, and withdraw one that
-  // entered earlier and is not yet on DFI.
-  assign enter_cancel = slot_enter_q && ref_gen_due && row_command(slot_q.cmd);
-  assign withdraw = ref_gen_due && cmd_wait_q && !slot_enter_q && !own_issue && row_command(
+  // Drop a row command that enters in the cycle before the due cycle, and
+  // withdraw one that entered earlier and is not yet on DFI. Either could be
+  // placed now and reach DFI in the due cycle.
+  assign enter_cancel = slot_enter_q && ref_gen_due_early && row_command(slot_q.cmd);
+  assign withdraw = ref_gen_due_early && cmd_wait_q && !slot_enter_q && !own_issue && row_command(
       slot_q.cmd
   );
 
@@ -284,8 +280,7 @@ module bfy_cmd_gen
   // a pre-due access with its row open still owes its RD or WR
   assign cur_timer = timer_index(cur_q.bank);
   assign cur_hit_d = bank_gen_open_d[cur_timer] && (bank_gen_row_d[cur_timer] == cur_q.row);
-  assign gen_ref_busy = (hold_q || ref_gen_due) && cur_valid_q && !finish
-      && !(cur_window_q && !ref_gen_due) && cur_hit_d;
+  assign gen_ref_busy = ref_gen_owed && cur_valid_q && !finish && !cur_window_q && cur_hit_d;
 
   // classify at the start against the bank state before this cycle
   assign start_timer = timer_index(start_acc.bank);

@@ -21,7 +21,8 @@ module bfy_refresh
     input  logic        [  NUM_REQ_P-1:0]           gen_ref_busy,
     input  logic        [ NUM_BANK_P-1:0]           bank_ref_pre_ok,
     output logic                                    ref_gen_pending,
-    output logic                                    ref_gen_due,
+    output logic                                    ref_gen_due_early,
+    output logic                                    ref_gen_owed,
     output logic                                    ref_arb_own,
     output bfy_maint_t                              ref_arb_maint,
     output logic                                    sched_regs_init_done,
@@ -121,13 +122,14 @@ module bfy_refresh
   logic [T_REFI_W:0] refi_d;
   logic refi_en;
   logic refi_load;
-  logic due_fire;
+  logic [T_REFI_W:0] refi_next;
+  logic due_fire_d;
+  logic due_fire_q;
   logic ref_placed;
   logic [OWED_W-1:0] owed_q;
   logic [OWED_W-1:0] owed_d;
   logic pending_q;
   logic pending_d;
-  logic due_q;
   logic [REF_DELAY_W-1:0] head_delay_q;
   logic [REF_DELAY_W-1:0] head_delay_d;
   logic [REF_DELAY_W-1:0] next_delay_q;
@@ -282,7 +284,7 @@ module bfy_refresh
       end
 
       ST_RUN: begin
-        if ((owed_q != '0) || due_fire) begin
+        if ((owed_q != '0) || due_fire_q) begin
           prea_for_ref_d = 1'b1;
           state_d = ST_DRAIN;
         end else if (reseq_busy_q) begin
@@ -292,7 +294,7 @@ module bfy_refresh
       end
 
       // The drain starts in the due cycle. The generators raise their busy
-      // flags together with the due pulse, so this first sample is valid.
+      // flags with the owed flag in that cycle, so this first sample is valid.
       ST_DRAIN: begin
         if (no_gen_busy) begin
           own_d   = 1'b1;
@@ -461,13 +463,11 @@ module bfy_refresh
 
   // Refresh k falls due in the first cycle c with 4 c >= 4 T0 + k tREFI. The
   // counter holds the clocks left to the next due and never restarts at a REF.
-  assign due_fire = init_done_q && (refi_q <= REFI_STEP);
-
   always_comb begin
     refi_en = refi_load || init_done_q;
     if (refi_load) begin
       refi_d = (T_REFI_W + 1)'(cfg_timing.t_refi);
-    end else if (due_fire) begin
+    end else if (due_fire_q) begin
       refi_d = refi_q + (T_REFI_W + 1)'(cfg_timing.t_refi) - REFI_STEP;
     end else begin
       refi_d = refi_q - REFI_STEP;
@@ -482,13 +482,28 @@ module bfy_refresh
     end
   end
 
-  // Count refreshes due and not yet placed. A second one can only wait here
-  // when tREFI is shorter than a whole refresh, and a third is not kept.
+  // Decide the pulse from the counter's next value, so that it leaves a flop in
+  // the cycle before the due cycle. The generators withdraw on it inside the
+  // arbiter loop.
+  assign refi_next  = refi_en ? refi_d : refi_q;
+  assign due_fire_d = init_done_d && (refi_next <= REFI_STEP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_fire_q <= 1'b0;
+    end else begin
+      due_fire_q <= due_fire_d;
+    end
+  end
+
+  // Count refreshes due and not yet placed, the one in service and at most one
+  // queued behind it. A second can only wait here when tREFI is shorter than a
+  // whole refresh, which is a configuration error, and the checker flags a third.
   always_comb begin
     owed_d = owed_q;
-    if (due_fire && !ref_placed && (owed_q != OWED_MAX)) begin
+    if (due_fire_q && !ref_placed && (owed_q != OWED_MAX)) begin
       owed_d = owed_q + 1'b1;
-    end else if (ref_placed && !due_fire) begin
+    end else if (ref_placed && !due_fire_q) begin
       owed_d = owed_q - 1'b1;
     end
     if (regs_sched_init_start) begin
@@ -501,11 +516,9 @@ module bfy_refresh
     if (!rst_n) begin
       owed_q <= '0;
       pending_q <= 1'b0;
-      due_q <= 1'b0;
     end else begin
       owed_q <= owed_d;
       pending_q <= pending_d;
-      due_q <= pending_d && !pending_q;
     end
   end
 
@@ -514,16 +527,16 @@ module bfy_refresh
     head_delay_d = delay_step(head_delay_q);
     next_delay_d = delay_step(next_delay_q);
     if (ref_placed) begin
-      head_delay_d = (due_fire && (owed_q == OWED_W'(1'b1))) ? '0 : delay_step(next_delay_q);
+      head_delay_d = (due_fire_q && (owed_q == OWED_W'(1'b1))) ? '0 : delay_step(next_delay_q);
       next_delay_d = '0;
-    end else if (due_fire) begin
+    end else if (due_fire_q) begin
       if (owed_q == '0) begin
         head_delay_d = '0;
       end else if (owed_q == OWED_W'(1'b1)) begin
         next_delay_d = '0;
       end
     end
-    delay_en = (owed_q != '0) || due_fire;
+    delay_en = (owed_q != '0) || due_fire_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -554,7 +567,8 @@ module bfy_refresh
 
   // outputs
   assign ref_gen_pending = pending_q;
-  assign ref_gen_due = due_q;
+  assign ref_gen_due_early = due_fire_q;
+  assign ref_gen_owed = (owed_q != '0);
   assign ref_arb_own = own_q;
   assign sched_regs_init_done = init_done_q;
   assign sched_regs_init_busy = init_busy_q;

@@ -70,7 +70,8 @@ module bfy_sched
   logic [NUM_BG_P-1:0][NUM_PHASE-1:0] rank_arb_rd_ok;
   logic [NUM_BG_P-1:0][NUM_PHASE-1:0] rank_arb_wr_ok;
   logic ref_gen_pending;
-  logic ref_gen_due;
+  logic ref_gen_due_early;
+  logic ref_gen_owed;
   logic ref_arb_own;
   bfy_maint_t ref_arb_maint;
 
@@ -119,7 +120,8 @@ module bfy_sched
         .bank_gen_rdwr_ok_d   (bank_gen_rdwr_ok_d),
         .bank_gen_pre_ok_d    (bank_gen_pre_ok_d),
         .ref_gen_pending      (ref_gen_pending),
-        .ref_gen_due          (ref_gen_due),
+        .ref_gen_due_early    (ref_gen_due_early),
+        .ref_gen_owed         (ref_gen_owed),
         .gen_arb_slot         (gen_arb_slot[r]),
         .gen_arb_withdraw     (gen_arb_withdraw[r]),
         .gen_ref_busy         (gen_ref_busy[r]),
@@ -179,7 +181,8 @@ module bfy_sched
       .gen_ref_busy          (gen_ref_busy),
       .bank_ref_pre_ok       (bank_ref_pre_ok),
       .ref_gen_pending       (ref_gen_pending),
-      .ref_gen_due           (ref_gen_due),
+      .ref_gen_due_early     (ref_gen_due_early),
+      .ref_gen_owed          (ref_gen_owed),
       .ref_arb_own           (ref_arb_own),
       .ref_arb_maint         (ref_arb_maint),
       .sched_regs_init_done  (sched_regs_init_done),

@@ -21,8 +21,10 @@ module bfy_cmd_gen_sva
     input logic        [  NUM_BANK_P-1:0]            bank_gen_open,
     input logic        [  NUM_BANK_P-1:0][ROW_W-1:0] bank_gen_row,
     input logic                                      ref_gen_pending,
-    input logic                                      ref_gen_due,
+    input logic                                      ref_gen_due_early,
+    input logic                                      ref_gen_owed,
     input bfy_slot_t                                 gen_arb_slot,
+    input logic                                      gen_arb_withdraw,
     input logic                                      gen_ref_busy,
     input bfy_start_t                                gen_mon_start,
     input bfy_access_t                               cur_q,
@@ -31,8 +33,11 @@ module bfy_cmd_gen_sva
     input logic        [WAIT_COUNT_W-1:0]            wait_count,
     input logic                                      wait_valid,
     input logic        [      HELD_W-1:0]            held_q,
-    input logic                                      hold_q,
     input logic                                      cmd_wait_q,
+    // Only the command of the held slot is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bfy_slot_t                                 slot_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      own_issue,
     input logic                                      own_column,
     input logic                                      finish,
@@ -64,6 +69,8 @@ module bfy_cmd_gen_sva
 
   logic [NUM_PHASE-1:0] ok_q;
   logic staged_q;
+  logic hold_q;
+  logic row_waiting;
   logic [STALL_W-1:0] stall_q;
   logic [TIMER_W-1:0] slot_timer;
   logic slot_open;
@@ -91,9 +98,11 @@ module bfy_cmd_gen_sva
     if (!rst_n) begin
       ok_q     <= '0;
       staged_q <= 1'b0;
+      hold_q   <= 1'b0;
     end else begin
       ok_q     <= next_ok;
       staged_q <= port_gen_wstage_valid;
+      hold_q   <= ref_gen_due_early || ref_gen_owed;
     end
   end
 
@@ -118,6 +127,7 @@ module bfy_cmd_gen_sva
   assign slot_hit = slot_open && (bank_gen_row[slot_timer] == gen_arb_slot.row);
   assign column_cmd = (gen_arb_slot.cmd == CMD_RD) || (gen_arb_slot.cmd == CMD_WR);
   assign row_cmd = (gen_arb_slot.cmd == CMD_ACT) || (gen_arb_slot.cmd == CMD_PRE);
+  assign row_waiting = cmd_wait_q && !own_issue && ((slot_q.cmd == CMD_ACT) || (slot_q.cmd == CMD_PRE));
 
   always_comb begin
     lowest_ok = ok_q[gen_arb_slot.enter_phase];
@@ -184,14 +194,20 @@ module bfy_cmd_gen_sva
 
   a_due_admits_column :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !(gen_arb_slot.enter && ref_gen_due) || !row_cmd);
+      !(gen_arb_slot.enter && ref_gen_due_early) || !row_cmd);
+
+  a_due_withdraws_row :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      !(ref_gen_due_early && row_waiting) || gen_arb_withdraw || slot_enter_q);
+
+  a_withdraw_on_due :
+  assert property (@(posedge clk) disable iff (!checks_on) !gen_arb_withdraw || ref_gen_due_early);
 
   a_busy_while_pending :
   assert property (@(posedge clk) disable iff (!checks_on) !gen_ref_busy || ref_gen_pending);
 
   a_busy_pre_due :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      !gen_ref_busy || !cur_window_q || ref_gen_due);
+  assert property (@(posedge clk) disable iff (!checks_on) !gen_ref_busy || !cur_window_q);
 
   a_start_closed_pending :
   assert property (@(posedge clk) disable iff (!checks_on)

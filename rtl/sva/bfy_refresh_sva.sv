@@ -3,7 +3,8 @@
 module bfy_refresh_sva
   import bfy_pkg::*;
 #(
-    parameter int unsigned NUM_REQ_P = NUM_REQ
+    parameter int unsigned NUM_REQ_P = NUM_REQ,
+    localparam int unsigned OWED_W = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -17,7 +18,11 @@ module bfy_refresh_sva
     input logic                        regs_sched_reseq_start,
     input logic        [NUM_REQ_P-1:0] gen_ref_busy,
     input logic                        ref_gen_pending,
-    input logic                        ref_gen_due,
+    input logic                        ref_gen_due_early,
+    input logic                        ref_gen_owed,
+    input logic                        due_fire_q,
+    input logic                        ref_placed,
+    input logic        [   OWED_W-1:0] owed_q,
     input logic                        ref_arb_own,
     input bfy_maint_t                  ref_arb_maint,
     input logic                        sched_regs_init_done,
@@ -34,6 +39,7 @@ module bfy_refresh_sva
   localparam int unsigned COUNT_W = 3;
   localparam logic [COUNT_W-1:0] ALL_MRS = COUNT_W'(NUM_MR);
   localparam logic [BANK_W-1:0] MR6_CODE = BANK_W'(3'd6);
+  localparam logic [OWED_W-1:0] QUEUE_FULL = OWED_W'(2);
 
   // absolute cycle, independent of the design's own timers
   logic [CYCLE_W-1:0] cycle_q;
@@ -54,12 +60,14 @@ module bfy_refresh_sva
   bfy_cmd_e prev_maint_cmd_q;
   logic prev_own_q;
   logic prev_pending_q;
+  logic prev_due_early_q;
   logic prev_init_done_q;
   logic prev_reseq_busy_q;
   logic prev_init_start_q;
   logic init_done_rose;
   logic reseq_ended;
   logic pending_fell;
+  logic pending_rose;
   logic own_fell;
   logic [BANK_W-1:0] expected_mrs_code;
   logic maint_mrs;
@@ -105,6 +113,7 @@ module bfy_refresh_sva
   assign init_done_rose = sched_regs_init_done && !prev_init_done_q;
   assign reseq_ended = prev_reseq_busy_q && !sched_regs_reseq_busy && !prev_init_start_q;
   assign pending_fell = prev_pending_q && !ref_gen_pending && !prev_init_start_q;
+  assign pending_rose = ref_gen_pending && !prev_pending_q;
   assign own_fell = prev_own_q && !ref_arb_own;
 
   // keep the previous cycle
@@ -114,6 +123,7 @@ module bfy_refresh_sva
       prev_maint_cmd_q <= CMD_NOP;
       prev_own_q <= 1'b1;
       prev_pending_q <= 1'b0;
+      prev_due_early_q <= 1'b0;
       prev_init_done_q <= 1'b0;
       prev_reseq_busy_q <= 1'b0;
       prev_init_start_q <= 1'b0;
@@ -122,6 +132,7 @@ module bfy_refresh_sva
       prev_maint_cmd_q <= ref_arb_maint.cmd;
       prev_own_q <= ref_arb_own;
       prev_pending_q <= ref_gen_pending;
+      prev_due_early_q <= ref_gen_due_early;
       prev_init_done_q <= sched_regs_init_done;
       prev_reseq_busy_q <= sched_regs_reseq_busy;
       prev_init_start_q <= regs_sched_init_start;
@@ -160,7 +171,7 @@ module bfy_refresh_sva
     end else if (maint_ref) begin
       ref_in_period_q <= 1'b1;
       ref_cycle_q <= cycle_q;
-    end else if (ref_gen_due || regs_sched_init_start) begin
+    end else if (pending_rose || regs_sched_init_start) begin
       ref_in_period_q <= 1'b0;
     end
   end
@@ -312,10 +323,21 @@ module bfy_refresh_sva
       own_fell && ref_in_period_q && (last_cmd_q == CMD_REF)
       |-> since_ref_clocks + CLOCK_W'(2 * NUM_PHASE - 1) >= CLOCK_W'(cfg_timing.t_rfc));
 
-  // pending rises with the due pulse and clears only tRFC after its REF
+  // pending rises in the cycle after an early due pulse and clears only tRFC after its REF
   a_due_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_rose || prev_due_early_q);
+
+  a_due_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_gen_due == (ref_gen_pending && !prev_pending_q));
+      !(prev_due_early_q && !prev_init_start_q) || (ref_gen_pending && ref_gen_owed));
+
+  a_owed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_gen_owed || ref_gen_pending);
+
+  // one refresh in service and at most one queued behind it
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(due_fire_q && !ref_placed) || (owed_q != QUEUE_FULL));
 
   a_pending_rfc :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,7 +13,8 @@ module bfy_sched_sva
     input bfy_issue_t  [NUM_PHASE-1:0]               sched_issue,
     input bfy_slot_t   [NUM_REQ_P-1:0]               gen_arb_slot,
     input logic        [NUM_REQ_P-1:0]               gen_arb_withdraw,
-    input logic        [NUM_REQ_P-1:0]               arb_gen_busy
+    input logic        [NUM_REQ_P-1:0]               arb_gen_busy,
+    input logic                                      ref_gen_due_early
 );
 
   // Simulation starts with random flop and pin values, so checking waits for a first
@@ -35,6 +36,7 @@ module bfy_sched_sva
 
   localparam int unsigned CLOCK_W = 40;
   localparam int unsigned SETTLE_W = 10;
+  localparam int unsigned DUE_COUNT_W = 2;
 
   typedef logic [CLOCK_W-1:0] clock_t;
 
@@ -69,6 +71,9 @@ module bfy_sched_sva
   clock_t wr_gap;
   logic [NUM_REQ_P-1:0] own_issue;
   logic [NUM_REQ_P-1:0] own_twice;
+  logic [DUE_COUNT_W-1:0] due_count_q;
+  logic ref_on_bus;
+  logic row_on_bus;
 
   function automatic logic fifo_command(input bfy_cmd_e cmd);
     return (cmd == CMD_ACT) || (cmd == CMD_PRE) || (cmd == CMD_RD) || (cmd == CMD_WR);
@@ -239,6 +244,38 @@ module bfy_sched_sva
       end
     end
   end
+
+  // refresh commands and row commands on the issue bus
+  always_comb begin
+    ref_on_bus = 1'b0;
+    row_on_bus = 1'b0;
+    for (int unsigned p = 0; p < NUM_PHASE; p++) begin
+      if (sched_issue[p].valid && (sched_issue[p].cmd == CMD_REF)) begin
+        ref_on_bus = 1'b1;
+      end
+      if (sched_issue[p].valid && ((sched_issue[p].cmd == CMD_ACT) || (sched_issue[p].cmd == CMD_PRE)))
+      begin
+        row_on_bus = 1'b1;
+      end
+    end
+  end
+
+  // Count refreshes from their due cycle until their REF is on DFI. The early
+  // pulse comes a cycle ahead, and initialization drops every refresh.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_count_q <= '0;
+    end else if (regs_sched_init_start) begin
+      due_count_q <= '0;
+    end else if (ref_gen_due_early && !(ref_on_bus && (due_count_q != '0))) begin
+      due_count_q <= due_count_q + 1'b1;
+    end else if (!ref_gen_due_early && ref_on_bus && (due_count_q != '0)) begin
+      due_count_q <= due_count_q - 1'b1;
+    end
+  end
+
+  a_no_row_in_hold :
+  assert property (@(posedge clk) disable iff (!checks_on) (due_count_q == '0) || !row_on_bus);
 
   for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_req
     a_enter_free :

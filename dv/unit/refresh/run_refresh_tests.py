@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build the refresh engine harness on Verilator and run its tests on fixed seeds."""
 
+import argparse
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -49,13 +50,17 @@ def count_results(results_xml):
 
 
 def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
+    build = parser.parse_args().build_dir.resolve()
+
     runner = get_runner("verilator")
-    print(f"refresh: building {TOP} into {BUILD.relative_to(ROOT)}", flush=True)
+    print(f"refresh: building {TOP} into {build.name}", flush=True)
     try:
         runner.build(
             sources=SOURCES,
             hdl_toplevel=TOP,
-            build_dir=BUILD,
+            build_dir=build,
             build_args=[
                 "-Wall",
                 str(LINT_CONFIG),
@@ -74,7 +79,7 @@ def main() -> int:
     passed = 0
     failed = 0
     for seed in SEEDS:
-        results_xml = BUILD / f"results_seed{seed}.xml"
+        results_xml = build / f"results_seed{seed}.xml"
         if results_xml.exists():
             results_xml.unlink()
         print(f"refresh: running {len(TESTS)} tests with seed {seed}", flush=True)
@@ -86,8 +91,8 @@ def main() -> int:
                 seed=seed,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                 extra_env={"REFRESH_SEED": str(seed), "PYTHONPATH": str(HERE)},
-                build_dir=BUILD,
-                test_dir=BUILD,
+                build_dir=build,
+                test_dir=build,
                 results_xml=results_xml.name,
             )
         except Exception as error:  # a crashed simulation still reports what it finished

@@ -236,7 +236,8 @@ class RefreshEnv:
                 "own": int(dut.ref_arb_own.value),
                 "pending": int(dut.ref_gen_pending.value),
                 "status_pending": int(dut.sched_regs_ref_pending.value),
-                "due": int(dut.ref_gen_due.value),
+                "due_early": int(dut.ref_gen_due_early.value),
+                "owed": int(dut.ref_gen_owed.value),
                 "init_done": int(dut.sched_regs_init_done.value),
                 "init_busy": int(dut.sched_regs_init_busy.value),
                 "reseq_busy": int(dut.sched_regs_reseq_busy.value),
@@ -380,8 +381,8 @@ def expect_run(env, t0, last, reseqs):
     while t0 + ceil4(k * timing["tREFI"]) <= last:
         dues.append(t0 + ceil4(k * timing["tREFI"]))
         k += 1
-    result = {"commands": [], "own": set(), "pending": set(), "refs": [], "reseq_busy": set(),
-              "jobs": []}
+    result = {"commands": [], "own": set(), "pending": set(), "owed": set(), "refs": [],
+              "reseq_busy": set(), "jobs": [], "dues": dues}
     free = t0
     due_index = 0
     reseq_index = 0
@@ -404,6 +405,7 @@ def expect_run(env, t0, last, reseqs):
             release = ref + max(1, ceil4(timing["tRFC"] - 7))
             result["commands"].append((ref, 0, "REF", None, None))
             result["pending"] |= set(range(next_due, end))
+            result["owed"] |= set(range(next_due, ref))
             result["refs"].append((ref, ref - next_due))
             result["jobs"].append({"kind": "ref", "due": next_due, "prea": prea, "ref": ref,
                                    "end": end, "quiet": quiet, "release": release})
@@ -450,9 +452,13 @@ def check_run(env, t0, last, reseqs=()):
         f"refresh pending differs in cycles {sorted(pending ^ (expected['pending'] & window))[:8]}"
     status = env.high_cycles("status_pending", t0, last)
     assert status == pending, "STATUS.REF_PENDING differs from the generators' pending flag"
-    rises = {c for c in expected["pending"] if c - 1 not in expected["pending"]} & window
-    due = env.high_cycles("due", t0, last)
-    assert due == rises, f"due pulses {sorted(due)}, expected {sorted(rises)}"
+    # every refresh, a queued one too, pulses in the cycle before its due cycle
+    early = env.high_cycles("due_early", t0, last)
+    want_early = {due - 1 for due in expected["dues"]} & window
+    assert early == want_early, f"early due pulses {sorted(early)}, expected {sorted(want_early)}"
+    owed = env.high_cycles("owed", t0, last)
+    assert owed == expected["owed"] & window, \
+        f"refresh owed differs in cycles {sorted(owed ^ (expected['owed'] & window))[:8]}"
     reseq = env.high_cycles("reseq_busy", t0, last)
     assert reseq == expected["reseq_busy"] & window, \
         f"RESEQ_BUSY differs in cycles {sorted(reseq ^ (expected['reseq_busy'] & window))[:8]}"
@@ -608,7 +614,10 @@ async def test_refresh_queued_due(dut):
     expected = check_run(env, t0, last)
     refs = [job for job in expected["jobs"] if job["kind"] == "ref"]
     assert len(refs) == 2 and refs[1]["prea"] > refs[0]["end"]
-    assert not env.high_cycles("due", first_due + 1, last), "second due pulsed inside one pending period"
+    assert env.trace[second_due - 1]["due_early"] and env.trace[second_due - 1]["pending"], \
+        "the queued refresh did not pulse inside the pending period"
+    held = env.high_cycles("owed", first_due, refs[1]["ref"] - 1)
+    assert held == set(range(first_due, refs[1]["ref"])), "the hold broke between the two refreshes"
 
 
 async def reseq_case(dut, mrs, train_en, change_mr, during_refresh=False):
@@ -688,7 +697,7 @@ async def test_init_rerun(dut):
     last = due_cycle(env, second_t0, 1) + 60
     await env.run_to(last)
     check_run(env, second_t0, last)
-    assert not env.trace[old_due]["due"], "the old schedule survived the second initialization"
+    assert not env.trace[old_due - 1]["due_early"], "the old schedule survived the second initialization"
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build bfy_sched in Verilator and run its cocotb unit tests."""
 
+import argparse
 import sys
 from pathlib import Path
 
@@ -25,18 +26,13 @@ TESTS = [
     "test_random_staging",
     "test_random_short_model_refresh",
     "test_row_command_in_due_cycle",
+    "test_no_row_command_from_due_cycle",
+    "test_due_meets_entry",
 ]
 
 # Failing tests kept in the suite, each with its reason. They are run and
 # reported, and do not fail the run.
-KNOWN_ISSUES = {
-    "test_random_short_model_refresh": "the reference model keeps a PRE or ACT off DFI in the due "
-    "cycle and the scheduler places one there (as in test_row_command_in_due_cycle), and with the "
-    "refresh engine that releases the bus one cycle after REF + tRFC the first ACT after a refresh "
-    "is one cycle late",
-    "test_row_command_in_due_cycle": "the due pulse reaches the generators in the due cycle, so a PRE or "
-    "ACT placed in the cycle before (on DFI in the due cycle) is not withdrawn",
-}
+KNOWN_ISSUES = {}
 
 
 def sources():
@@ -45,6 +41,10 @@ def sources():
 
 
 def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
+    build = parser.parse_args().build_dir.resolve()
+
     files = sources()
     missing = [str(path.relative_to(ROOT)) for path in files if not path.exists()]
     for module in ("env/dfi_checker.py", "model/bfy_model.py"):
@@ -60,10 +60,10 @@ def main() -> int:
     runner.build(
         sources=files,
         hdl_toplevel="bfy_sched",
-        build_dir=BUILD,
+        build_dir=build,
         build_args=["--assert", "-Wno-fatal", "-O2"],
         always=True,
-        log_file=BUILD / "build.log",
+        log_file=build / "build.log",
     )
 
     passed = 0
@@ -71,14 +71,14 @@ def main() -> int:
     unexpected = 0
     for test in TESTS:
         print(f"sched: running {test}", flush=True)
-        results = BUILD / f"{test}.xml"
+        results = build / f"{test}.xml"
         if results.exists():
             results.unlink()
         try:
             runner.test(
                 test_module="test_sched",
                 hdl_toplevel="bfy_sched",
-                build_dir=BUILD,
+                build_dir=build,
                 test_dir=HERE,
                 testcase=test,
                 seed=SEED,

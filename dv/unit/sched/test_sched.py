@@ -335,3 +335,142 @@ async def test_row_command_in_due_cycle(dut):
         env.errors.append(f"PRE on DFI at clock {pres[0]}, in or after due cycle {due} and before REF")
     expect_equal(env, "class of the write", write.klass, 3)
     env.finish()
+
+
+def commands_named(env, names, first_cycle, last_cycle):
+    return [(cycle, phase, command["cmd"], command.get("req")) for cycle, phase, command in env.commands
+            if first_cycle <= cycle <= last_cycle and command["cmd"] in names]
+
+
+def check_refresh_placement(env, due):
+    """PREA, REF and the first ACTs of the first refresh against the refresh rules.
+
+    No PRE or ACT is on DFI from the due cycle D until the REF. PREA is at phase 0
+    of the first cycle c >= max(D + 2, L + 2) at which tRAS, tRTP and write
+    recovery allow a PRE to every bank, L being the cycle of the last RD or WR
+    before it. REF is at the first phase-0 clock at or after PREA + tRP, and every
+    later ACT is at or after REF + tRFC and enters no earlier than 4 (R + 2).
+    """
+    p = env.p
+    prea = [(cycle, phase) for cycle, phase, command in env.commands
+            if command["cmd"] == "PREA" and cycle >= due]
+    if not prea or not env.refs:
+        env.errors.append(f"no PREA or REF after due cycle {due}")
+        return None
+    prea_cycle, prea_phase = prea[0]
+    ref = env.refs[0]
+    ref_cycle = ref // 4
+
+    rows = commands_named(env, ("ACT", "PRE"), due, ref_cycle)
+    env.log.info(f"sched: PRE and ACT on DFI from due cycle {due} to REF cycle {ref_cycle}: {rows}")
+    if rows:
+        env.errors.append(f"PRE or ACT on DFI between due cycle {due} and REF cycle {ref_cycle}: {rows}")
+
+    columns = commands_named(env, ("RD", "WR"), due, prea_cycle - 1)
+    last_column = max((cycle for cycle, _, _, _ in columns), default=None)
+    first = due + 2 if last_column is None else max(due + 2, last_column + 2)
+    earliest = 0
+    for cycle, phase, command in env.commands:
+        if cycle >= prea_cycle:
+            break
+        clock = 4 * cycle + phase
+        if command["cmd"] == "ACT":
+            earliest = max(earliest, clock + p.tRAS)
+        elif command["cmd"] == "RD":
+            earliest = max(earliest, clock + p.tRTP)
+        elif command["cmd"] == "WR":
+            earliest = max(earliest, clock + p.CWL + 4 + p.tWR)
+    expect_prea = max(first, -(-earliest // 4))
+    expect_equal(env, f"PREA (due {due}, last drain RD or WR in cycle {last_column})",
+                 4 * prea_cycle + prea_phase, 4 * expect_prea)
+    expect_equal(env, "REF", ref, -(-(4 * prea_cycle + p.tRP) // 4) * 4)
+
+    for cycle, phase, name, req in commands_named(env, ("ACT",), ref_cycle, env.cycle):
+        clock = 4 * cycle + phase
+        if clock < ref + p.tRFC or cycle < ref_cycle + 2:
+            env.errors.append(f"ACT of requestor {req} at clock {clock}, REF at {ref}, tRFC {p.tRFC}")
+    return prea_cycle, ref
+
+
+@cocotb.test()
+async def test_no_row_command_from_due_cycle(dut):
+    """PRE and ACT around the due cycle D: entered for D - 1 they issue, held or entering for D they go."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=19, watchdog=4000)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0xA0), (4, 2, 0xA4), (1, 4, 0xA1)])
+
+    due = env.due_cycle(1)
+    if env.cycle > due - 10:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+
+    # Requestors 0 and 4 have PREs and 5 and 6 ACTs with entry clocks in cycle D - 1.
+    # One of each kind issues there, the other waits into D - 1 and is withdrawn.
+    # Requestor 1 has a PRE whose entry clock falls in cycle D, so it never enters.
+    env.add(Access(0, True, 0, 0xB0, 1, not_before=due - 3))
+    env.add(Access(4, False, 2, 0xB4, 2, not_before=due - 3))
+    drain = env.add(Access(5, False, 6, 0xB5, 3, not_before=due - 3))
+    env.add(Access(6, False, 10, 0xB6, 4, not_before=due - 3))
+    env.add(Access(1, False, 4, 0xB1, 5, not_before=due - 2))
+    await env.wait_idle(extra=20)
+
+    p = params
+    expect_equal(env, "PRE of requestor 0", clocks_of(env, 0, "PRE"), [4 * (due - 1)])
+    expect_equal(env, "ACT of requestor 5", clocks_of(env, 5, "ACT"), [4 * (due - 1) + 1])
+    expect_equal(env, "PREs of requestor 4 (withdrawn, bank idle after the refresh)",
+                 clocks_of(env, 4, "PRE"), [])
+    expect_equal(env, "PREs of requestor 1 (never entered)", clocks_of(env, 1, "PRE"), [])
+    expect_equal(env, "drain RD of requestor 5", drain.cas_clock, 4 * (due + 1))
+    placement = check_refresh_placement(env, due)
+    if placement is not None:
+        prea_cycle, ref = placement
+        expect_equal(env, "PREA cycle", prea_cycle, due + 3)
+        for req in (0, 4, 6, 1):
+            act = clocks_of(env, req, "ACT")
+            if not act or act[-1] < ref + p.tRFC:
+                env.errors.append(f"requestor {req} ACT {act}, expected one at or after {ref + p.tRFC}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_due_meets_entry(dut):
+    """Entries in the cycle before the due cycle and in it: row command dropped, RD kept, start decides."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=20, watchdog=4000)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0xC0), (1, 4, 0xC1), (2, 8, 0xC2), (3, 12, 0xC3)])
+
+    due = env.due_cycle(1)
+    if env.cycle > due - 10:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+
+    # Requestors 0 and 1 start in D - 2, so their first commands enter in D - 1,
+    # the cycle of the early due pulse. Requestor 2 starts in D - 1 and
+    # requestor 3 in D, on either side of the due cycle.
+    missed = env.add(Access(0, False, 0, 0xD0, 1, not_before=due - 2))
+    hit = env.add(Access(1, False, 4, 0xC1, 2, not_before=due - 2))
+    before = env.add(Access(2, False, 8, 0xC2, 3, not_before=due - 1))
+    after = env.add(Access(3, False, 12, 0xC3, 4, not_before=due))
+    await env.wait_idle(extra=20)
+
+    expect_equal(env, "PREs of requestor 0 (entry dropped, bank idle after the refresh)",
+                 clocks_of(env, 0, "PRE"), [])
+    expect_equal(env, "RD of requestor 1 entered in D - 1", hit.cas_clock, 4 * due)
+    expect_equal(env, "RD of requestor 2 started in D - 1", before.cas_clock, 4 * (due + 1))
+    expect_equal(env, "start of requestor 2", before.start, due - 1)
+    expect_equal(env, "start of requestor 3", after.start, due)
+    expect_equal(env, "class of requestor 0", missed.klass, 1)
+    expect_equal(env, "class of requestor 1", hit.klass, 0)
+    expect_equal(env, "class of requestor 2", before.klass, 0)
+    expect_equal(env, "class of requestor 3 (started in the due cycle)", after.klass, 1)
+    placement = check_refresh_placement(env, due)
+    if placement is not None:
+        prea_cycle, ref = placement
+        expect_equal(env, "PREA cycle", prea_cycle, due + 3)
+        act = clocks_of(env, 3, "ACT")
+        if not act or act[-1] < ref + params.tRFC:
+            env.errors.append(f"requestor 3 ACT {act}, expected one at or after {ref + params.tRFC}")
+    env.finish()
+
