@@ -103,6 +103,7 @@ module bfy_cmd_gen
   // issue bus decode
   logic own_issue;
   logic own_column;
+  logic own_write;
 
   // access flow
   logic finish;
@@ -135,6 +136,7 @@ module bfy_cmd_gen
   always_comb begin
     own_issue  = 1'b0;
     own_column = 1'b0;
+    own_write  = 1'b0;
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
       if (sched_issue[p].valid && (sched_issue[p].req == REQ_CODE)) begin
         if (row_command(sched_issue[p].cmd) || column_command(sched_issue[p].cmd)) begin
@@ -142,6 +144,9 @@ module bfy_cmd_gen
         end
         if (column_command(sched_issue[p].cmd)) begin
           own_column = 1'b1;
+        end
+        if (sched_issue[p].cmd == CMD_WR) begin
+          own_write = 1'b1;
         end
       end
     end
@@ -224,8 +229,11 @@ module bfy_cmd_gen
     end
   end
 
-  // WR waits for staged data, a refresh hold admits only pre-due RD and WR
-  assign next_staged = (next_cmd != CMD_WR) || port_gen_wstage_valid;
+  // The port takes its staged line in the cycle the WR is on DFI and stages the
+  // next one a cycle later, so its flag is stale for the next WR in that cycle.
+  assign next_staged = (next_cmd != CMD_WR) || (port_gen_wstage_valid && !own_write);
+
+  // a refresh hold admits only pre-due RD and WR
   assign next_allowed = !hold_next || (column_command(next_cmd) && !cur_window_d);
 
   // Drop a row command that enters in the cycle before the due cycle, and

@@ -93,7 +93,8 @@ module bfy_cmd_gen_sva
     return index[TIMER_W-1:0];
   endfunction
 
-  // keep the inputs of the entry decision
+  // Keep the inputs of the entry decision. The staging flag does not count in
+  // the cycle of the requestor's own WR, where it still describes that WR.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ok_q     <= '0;
@@ -101,7 +102,7 @@ module bfy_cmd_gen_sva
       hold_q   <= 1'b0;
     end else begin
       ok_q     <= next_ok;
-      staged_q <= port_gen_wstage_valid;
+      staged_q <= port_gen_wstage_valid && !(own_column && cur_q.write);
       hold_q   <= ref_gen_due_early || ref_gen_owed;
     end
   end

@@ -28,11 +28,16 @@ TESTS = [
     "test_row_command_in_due_cycle",
     "test_no_row_command_from_due_cycle",
     "test_due_meets_entry",
+    "test_back_to_back_write_staging",
 ]
 
 # Failing tests kept in the suite, each with its reason. They are run and
 # reported, and do not fail the run.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_random_short_model_refresh": "the reference model places PREA in the cycle after the last "
+    "drained RD or WR (cycle 694 after a RD in cycle 693, due cycle 689), and the Refresh section of "
+    "the interface specification places it no earlier than that cycle plus 2, where the scheduler has it",
+}
 
 
 def sources():

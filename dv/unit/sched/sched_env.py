@@ -46,6 +46,12 @@ TIMING_FIELDS = [
 UNIT_RESET_CYC = 16
 UNIT_CKE_CYC = 32
 
+# The model's two open points as the interface specification settles them. A
+# port stages a write line in the cycle after the older WR is on DFI and the
+# WR enters at 4 (w + 2) at the earliest, 3 cycles after the previous WR
+# (Port stream and FIFO entry). PREA is on DFI no earlier than D + 2 (Refresh).
+MODEL_READING = {"wr_stage_cycles": 3, "prea_min_delay": 2}
+
 
 def load_params(name):
     """A parameter set of dv/tests/cases with the power-up waits shortened."""
@@ -131,6 +137,7 @@ class SchedEnv:
         self.held = [deque() for _ in range(NUM_REQ)]
         self.done = [[] for _ in range(NUM_REQ)]
         self.writes_open = [deque() for _ in range(NUM_REQ)]
+        self.stage_free = [0] * NUM_REQ
         self.last_cas_cycle = [None] * NUM_REQ
         self.commands = []
         self.starts = [[] for _ in range(NUM_REQ)]
@@ -264,13 +271,18 @@ class SchedEnv:
         dut.dfi_init_complete.value = int(self.init_complete_from is not None and cycle >= self.init_complete_from)
         dut.dfi_train_done.value = int(self.train_done_from is not None and cycle >= self.train_done_from)
 
-        # write staging follows the WRs on the issue bus of this cycle
+        # Write staging as the port does it. The port takes the staged line in the
+        # cycle its WR is on DFI, keeps the flag up in that cycle and stages the
+        # next line from the following cycle on.
+        wstage = 0
         for command in issue:
             if command["valid"] and command["cmd"] == "WR":
-                pending = self.writes_open[command["req"]]
+                req = command["req"]
+                pending = self.writes_open[req]
                 if pending:
                     pending.popleft()
-        wstage = 0
+                wstage |= 1 << req
+                self.stage_free[req] = cycle + 1
         for req in range(NUM_REQ):
             pending = self.writes_open[req]
             if not pending:
@@ -281,10 +293,9 @@ class SchedEnv:
             if not presented:
                 continue
             if head.staged is None:
-                if self.wstage_mode == "always":
-                    head.staged = cycle
-                else:
-                    head.staged = cycle + self.rng.randint(0, 12)
+                head.staged = max(cycle, self.stage_free[req])
+                if self.wstage_mode != "always":
+                    head.staged += self.rng.randint(0, 12)
             if cycle >= head.staged:
                 wstage |= 1 << req
         dut.port_sched_wstage_valid.value = wstage
@@ -361,6 +372,10 @@ class SchedEnv:
                     self.errors.append(f"cycle {cycle}: {name} col {command['col']}, access {access}")
                 if self.open_row[access.bank] != access.row:
                     self.errors.append(f"cycle {cycle}: {name} without its row open, access {access}")
+                # a WR enters at E >= 4 (w + 2), w the first cycle its data is staged
+                if name == "WR" and (access.staged is None or 4 * cycle + phase < 4 * (access.staged + 2)):
+                    self.errors.append(f"cycle {cycle}: WR at clock {4 * cycle + phase} with its data "
+                                       f"staged in cycle {access.staged}, access {access}")
                 access.cas_clock = 4 * cycle + phase
                 self.done[req].append(held.popleft())
                 self.last_cas_cycle[req] = cycle
@@ -423,7 +438,7 @@ class SchedEnv:
             self.log.info(f"sched: T0 = cycle {cycle}")
             if self.model_enabled:
                 self.model = self.model_class(self.p, train_en=self.train_en, part=self.part,
-                                              first_cycle=cycle)
+                                              first_cycle=cycle, reading=MODEL_READING)
                 self.model.set_t0(cycle)
                 if self.model_until_refresh:
                     self.compare_stop = self.due_cycle(1)

@@ -474,3 +474,25 @@ async def test_due_meets_entry(dut):
             env.errors.append(f"requestor 3 ACT {act}, expected one at or after {ref + params.tRFC}")
     env.finish()
 
+
+@cocotb.test()
+async def test_back_to_back_write_staging(dut):
+    """The second of two row-hit writes waits for its data, staged in the cycle after the first WR."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=21)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0xE0)])
+
+    s = env.cycle + 4
+    first = env.add(Access(0, True, 0, 0xE0, 1, not_before=s, buf_idx=1))
+    second = env.add(Access(0, True, 0, 0xE0, 2, not_before=s, buf_idx=2))
+    await env.wait_idle()
+
+    # The first WR is on DFI in cycle W = s + 2. The port stages the second line in
+    # W + 1, so its WR enters at 4 (W + 3), later than tCCD_L alone allows.
+    w = s + 2
+    expect_equal(env, "first WR", first.cas_clock, 4 * w)
+    expect_equal(env, "second line staged", second.staged, w + 1)
+    expect_equal(env, "second WR", second.cas_clock, 4 * (w + 3))
+    env.finish()
