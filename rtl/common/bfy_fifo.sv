@@ -52,8 +52,10 @@ module bfy_fifo #(
 
   // store pushed entries, data path only
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_entry
+    localparam logic [PTR_W-1:0] SLOT_PTR = PTR_W'(slot);
+
     always_ff @(posedge clk) begin
-      if (push && (wr_ptr_q == PTR_W'(slot))) begin
+      if (push && (wr_ptr_q == SLOT_PTR)) begin
         entry_q[slot] <= wr_data;
       end
     end

@@ -38,9 +38,10 @@ module bfy_ram_1r1w #(
 
   // write each line under its own enable
   for (genvar line = 0; line < DEPTH; line++) begin : g_line
+    localparam logic [ADDR_W-1:0] LINE_ADDR = ADDR_W'(line);
     logic line_wr_en;
 
-    assign line_wr_en = wr_en && (wr_addr == ADDR_W'(line));
+    assign line_wr_en = wr_en && (wr_addr == LINE_ADDR);
 
     always_ff @(posedge clk) begin
       if (line_wr_en) begin
