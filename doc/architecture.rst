@@ -109,13 +109,18 @@ constraints. ``bfy_rank_timer`` gives the same vectors per bank group for
 ACT, RD and WR against the rank constraints, updated with the commands placed
 in the current cycle, so the arbiter loop holds no counter compare.
 ``bfy_refresh`` owns the bus through ``ref_arb_own`` and ``ref_arb_maint``
-(``bfy_maint_t``), tells the generators that a refresh is pending
-(``ref_gen_pending``, with ``ref_gen_due`` high in the due cycle), and waits
-for ``gen_ref_busy`` (a pre-due RD or WR still to issue) to clear. The
-refresh engine times its own sequence (``tXPR``, ``tMRD``, ``tMOD``,
-``tZQinit``, ``tDLLK``, ``tRP`` after PREA and ``tRFC``) with its own
-counters, because it runs one step at a time, and it reads the bank timers'
-PRE vectors before a PREA.
+(``bfy_maint_t``). It knows every due cycle one cycle ahead and raises
+``ref_gen_due_early`` in the cycle before it, so that a generator can cancel
+or withdraw a PRE or ACT before it would reach DFI in the due cycle.
+``ref_gen_owed`` is high from the due cycle until the REF is placed, and
+``ref_gen_pending`` until ``tRFC`` after it, which decides the class of an
+access that starts inside the refresh. The engine waits for ``gen_ref_busy``
+(a pre-due RD or WR still to issue) to clear. It times its own sequence
+(``tXPR``, ``tMRD``, ``tMOD``, ``tZQinit``, ``tDLLK``, ``tRP`` after PREA and
+``tRFC``) with its own counters, because it runs one step at a time, and it
+reads the bank timers' PRE vectors before a PREA. The busy flags and the
+bank vectors are registered, which places PREA two cycles after the last
+drained RD or WR at the earliest.
 
 bfy_axi_port and bfy_addr_map
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

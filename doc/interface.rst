@@ -367,10 +367,12 @@ the stream per cycle.
   4 KB rule. DECERR takes precedence over SLVERR.
 
 A line that enters the stream in cycle ``s`` enters its command generator in
-cycle ``s + 2`` (the address-mapper stage). The command generator holds its
-current access and up to two waiting accesses. While they are full, the
-stream does not advance, up to two lines wait inside the port, and the
-``s + 2`` figure then holds from the cycle the generator has room.
+cycle ``s + 2`` (the address-mapper stage) when the generator has room. The
+command generator holds its current access and up to two waiting accesses,
+and the stream and mapper stages hold one more line each, so a port holds at
+most five accesses between its stream and the DRAM. An access leaves this
+window two cycles after its RD or WR is on DFI. A line enters the stream only
+while fewer than five of the port's accesses are in the window.
 
 The port *stages* the data of its oldest write line that has entered the
 stream and whose WR has not been taken. A line is staged in cycle ``s + 2``
