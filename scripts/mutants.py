@@ -146,8 +146,8 @@ def run_one(row: dict) -> tuple[str, str]:
     summary = [line for line in result.stdout.splitlines() if SUMMARY.match(line)]
     if not summary:
         return row["id"], "no test result, build error or crash (no kill)"
-    failed = int(SUMMARY.match(summary[-1]).group(2))
-    return row["id"], "killed" if failed or result.returncode != 0 else "survived"
+    # a runner exits non-zero only on a failure that is not a listed known issue
+    return row["id"], "killed" if result.returncode != 0 else "survived"
 
 
 def run(select_ci: bool, jobs: int) -> int:
