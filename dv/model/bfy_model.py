@@ -2,9 +2,12 @@
 
 from collections import deque
 
-from env.address import FIXED, beat_addresses, map_line
+from env.address import FIXED, WRAP, beat_addresses, map_line
 
 NUM_REQ = 8
+RESERVED_BURST = 3
+MAX_SIZE = 4
+WRAP_LENGTHS = (2, 4, 8, 16)
 NUM_BANK = 16
 LINE_BYTES = 64
 NEVER = -(10**9)
@@ -14,21 +17,13 @@ SATURATE = 0xFFFF
 
 RBUF_LINES = 8
 
-# Readings of the points the interface specification leaves open (see OPEN_QUESTIONS in the docstring)
-SPEC_READING = {
-    "stream_slots": 3,
-    "slot_release": 0,
-    "wr_stage_cycles": None,
-    "prea_min_delay": 0,
-}
+# Port window: a line enters the stream only while fewer than WINDOW of the port's accesses are between their
+# stream entry and WINDOW_RELEASE cycles after their RD or WR is on DFI
+WINDOW = 5
+WINDOW_RELEASE = 2
 
-# The same points as the design was seen to behave in the recorded top-level runs
-OBSERVED_READING = {
-    "stream_slots": 5,
-    "slot_release": 2,
-    "wr_stage_cycles": 3,
-    "prea_min_delay": 2,
-}
+# PREA is on DFI no earlier than this many cycles after the due cycle and after the last drained RD or WR
+PREA_DELAY = 2
 
 
 def _round_up4(clock):
@@ -130,7 +125,8 @@ class _Burst:
         self.length = length
         self.beat_line = []
         self.lines = []
-        self.fixed = burst == FIXED
+        unsupported = burst == RESERVED_BURST or size > MAX_SIZE or (burst == WRAP and length not in WRAP_LENGTHS)
+        self.fixed = burst == FIXED or unsupported
         self.beats_seen = 0
         if self.fixed:
             self.beat_line = [None] * length
@@ -192,35 +188,15 @@ class BfyModel:
     the commands predicted on DFI in that cycle and advances to the next one.
     Event methods: ar(), aw(), w(), r(), init_complete(), train_done().
 
-    The specification leaves four points open that a cycle-exact prediction
-    needs. reading chooses them (SPEC_READING by default):
-
-    stream_slots, slot_release
-        A line enters the stream only while fewer than stream_slots of the
-        port's accesses have entered the stream and not yet freed their slot.
-        A slot frees slot_release cycles after the cycle its RD or WR is on
-        DFI. The specification says only that the generator holds the current
-        and two waiting accesses and that the stream stops while they are full.
-    wr_stage_cycles
-        A WR enters the FIFO no earlier than this many cycles after its
-        requestor's previous WR was on DFI (None: no limit). The
-        specification says only that a WR enters once its data is staged.
-    prea_min_delay
-        PREA is placed no earlier than this many cycles after the due cycle.
-        The specification ties PREA to the last drained RD or WR and says
-        nothing for a drain that is empty.
-
     T0 with training is taken as the cycle after dfi_train_done is first
     seen high, and dfi_train_start as rising in the first cycle whose first
     clock is at or after the end of the tZQinit and tDLLK waits.
     """
 
-    def __init__(self, params, train_en=True, part=None, first_cycle=0, reading=None):
+    def __init__(self, params, train_en=True, part=None, first_cycle=0):
         self.params = params
         self.train_en = train_en
         self.part = list(part if part is not None else params.part)
-        self.reading = dict(SPEC_READING, **(reading or {}))
-        self.wr_stage_cycles = self.reading["wr_stage_cycles"]
         self.cycle = first_cycle
 
         self.ports = [_Port() for _ in range(NUM_REQ)]
@@ -421,8 +397,9 @@ class BfyModel:
                         self.bank_wr[bank] + p.CWL + 4 + p.tWR)
         else:
             entry = max(entry, self.bank_act[bank] + p.tRCD)
-            if cmd == "WR" and self.wr_stage_cycles is not None:
-                entry = max(entry, 4 * (gen.last_wr_cycle + self.wr_stage_cycles))
+            if cmd == "WR":
+                staged = max(access.entry_cycle, gen.last_wr_cycle + 1)
+                entry = max(entry, 4 * (staged + 2))
         return entry, cmd, access
 
     def _rank_legal(self, cmd, bank, clock):
@@ -484,11 +461,11 @@ class BfyModel:
             return None
         if refresh.ref_clock == clock:
             return Command(cycle, 0, "REF")
-        if refresh.prea_clock is not None or cycle < refresh.due + self.reading["prea_min_delay"]:
+        if refresh.prea_clock is not None or cycle < refresh.due + PREA_DELAY:
             return None
 
         for access in refresh.drain:
-            if access.cas_clock is None:
+            if access.cas_clock is None or cycle < access.cas_clock // 4 + PREA_DELAY:
                 return None
         p = self.params
         for bank in range(NUM_BANK):
@@ -638,11 +615,8 @@ class BfyModel:
                 port.rbuf_used -= len(frees)
                 port.rbuf_frees = [free for free in port.rbuf_frees if free > cycle]
 
-            held = len(gen.queue)
-            release = self.reading["slot_release"]
-            if release:
-                held += sum(1 for access in gen.recent if access.cas_clock // 4 + release > cycle)
-            if held >= self.reading["stream_slots"]:
+            held = len(gen.queue) + sum(1 for access in gen.recent if access.cas_clock // 4 + WINDOW_RELEASE > cycle)
+            if held >= WINDOW:
                 continue
 
             line = None

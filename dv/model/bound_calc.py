@@ -40,6 +40,12 @@ BOUND_MAX = 0xFFFF
 T_RRD_S_MIN = 4
 ACT_TO_ACT_MIN = 13
 
+# PREA is on DFI no earlier than two cycles after the due cycle and after the last drained RD or WR
+PREA_DELAY = 2
+
+# A write line is staged the cycle after the previous write's WR, and its WR enters two cycles after staging
+WR_STAGE_ENTRY = 12
+
 # The victim's previous ACT, relative to clock 4 S: its RD or WR issued by clock 3 and entered no earlier than
 # two cycles after the ACT's cycle, so the ACT was at clock -2 at the latest (tRCD would give 3 - tRCD, which
 # would make the bound fall as tRCD grows)
@@ -286,10 +292,15 @@ class BoundCalculator:
     # one class at a time
 
     def open_bound(self, req, write, terms=None):
-        """Row hit: the RD or WR enters at 4 (S + 2) and waits for the column chain, then data."""
+        """Row hit: the RD enters at 4 (S + 2) and waits for the column chain, then data.
+
+        A WR enters at 4 (S + 3) at the latest: its data is staged in the cycle
+        after the requestor's previous WR (at cycle S at the latest) and the WR
+        enters two cycles after staging.
+        """
         kind = "W" if write else "R"
         interferers = len(self.active) - 1
-        entry = self.front()
+        entry = WR_STAGE_ENTRY if write else self.front()
         issue = self.column_wait(entry, interferers, interferers, kind)
         done = issue + self.data_delay(write)
         if terms is not None:
@@ -322,8 +333,9 @@ class BoundCalculator:
     def drain_issue(self, kinds, count):
         """Issue clocks of a history command and count drain commands of the given types, from clock 4 D.
 
-        A drain command i (oldest first) enters by the later of 4 (D + 1) and
-        its requestor's ACT + tRCD, where the j-th latest ACT before D issued
+        A drain command i (oldest first) enters by the later of 4 (D + 2) (a
+        WR whose data is staged after its requestor's previous WR) and its
+        requestor's ACT + tRCD, where the j-th latest ACT before D issued
         at clock -1 - 4 j at the latest. Drain commands issue in age order
         with nothing else between them, so each issues at its entry or one
         gap after the command before it, and the one before the first is a
@@ -332,7 +344,7 @@ class BoundCalculator:
         p = self.p
         issue = [-1]
         for index, (before, kind) in enumerate(zip(kinds, kinds[1:])):
-            entry = max(4, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
+            entry = max(8, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
             issue.append(max(entry, issue[-1] + self.gap(before, kind)))
         return issue
 
@@ -358,7 +370,7 @@ class BoundCalculator:
     def _refresh_block(self, interferers):
         p = self.p
         recovery = {"R": p.tRTP, "W": p.CWL + 4 + p.tWR}
-        floor = max(0, -1 + p.tRAS, -1 + recovery["W"], -1 + recovery["R"])
+        floor = max(4 * PREA_DELAY, -1 + p.tRAS, -1 + recovery["W"], -1 + recovery["R"])
         worst = None
         for count in range(interferers + 1):
             candidates = [(_round_up4(floor), (0, "", None))]
@@ -367,7 +379,7 @@ class BoundCalculator:
                     break
                 issue = self.drain_issue(kinds, count)
                 last = issue[-1]
-                need = max(floor, 4 * (_cycle(last) + 1))
+                need = max(floor, 4 * (_cycle(last) + PREA_DELAY))
                 need = max([need] + [time + recovery[kind] for kind, time in zip(kinds, issue)])
                 candidates.append((_round_up4(need), (count, "".join(kinds[1:]), last)))
             for prea, drain in candidates:

@@ -5,7 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from model.bfy_model import NUM_REQ, OBSERVED_READING, BfyModel, Comparator
+from model.bfy_model import NUM_REQ, BfyModel, Comparator
 
 PREDICTED_EVENTS = ("reset_n_rise", "cke_rise", "train_start")
 
@@ -24,11 +24,6 @@ class ModelProbe:
         self.log = log or env.log
         self.model = BfyModel(env.params, train_en=env.train_en, part=env.part, first_cycle=env.cycle + 1)
         self.compare = Comparator(self.model, keep=keep)
-
-        # Second model with the open points read as the design was seen to behave, reported only
-        self.observed = BfyModel(env.params, train_en=env.train_en, part=env.part, first_cycle=env.cycle + 1,
-                                 reading=OBSERVED_READING)
-        self.observed_compare = Comparator(self.observed, keep=keep)
         self.event_mismatches = []
         self.seen_events = {}
         self._commands = {}
@@ -81,8 +76,6 @@ class ModelProbe:
         events = self._events.pop(cycle, [])
         axi = self._axi.pop(cycle, [])
         seen = sorted(self._commands.pop(cycle, []), key=lambda item: item[0])
-        self._feed(self.observed, events, axi)
-        self.observed_compare.check(cycle, seen, self.observed.step())
 
         for name in events:
             self.seen_events.setdefault(name, cycle)
@@ -122,23 +115,6 @@ class ModelProbe:
             recent = [access for access in model.accesses if access.stream_cycle >= cycle - 100]
             self.log.info("model accesses of the last 100 cycles:\n%s", "\n".join(repr(access) for access in recent))
 
-    @staticmethod
-    def _feed(model, events, axi):
-        for name in events:
-            if name == "init_complete":
-                model.init_complete()
-            elif name == "train_done":
-                model.train_done()
-        for port, channel, fields in axi:
-            if channel == "ar":
-                model.ar(port, fields[1], fields[2], fields[3], fields[4])
-            elif channel == "aw":
-                model.aw(port, fields[1], fields[2], fields[3], fields[4])
-            elif channel == "w":
-                model.w(port)
-            elif channel == "r":
-                model.r(port)
-
     def dump(self, path):
         """Write every cycle's port events and DFI commands for an offline replay of the model."""
         import json
@@ -164,9 +140,6 @@ class ModelProbe:
         lines += [f"event mismatch: {text}" for text in self.event_mismatches]
         t0 = self.model.t0
         lines.append(f"predicted T0 {t0}, first ARREADY on port 0 in cycle {self.ready_cycle}")
-        observed = self.observed_compare
-        lines.append(f"with the observed readings of the open points: {observed.mismatch_count} mismatching cycles"
-                     + (f", first {observed.first}" if observed.first else ""))
         return "\n".join(lines)
 
     def latency_summary(self, bounds=None):

@@ -9,7 +9,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [os.path.dirname(HERE), HERE]
 
-from bfy_model import OBSERVED_READING, BfyModel, Comparator  # noqa: E402
+from bfy_model import BfyModel, Comparator  # noqa: E402
 from env.params import Params  # noqa: E402
 
 
@@ -18,10 +18,9 @@ def load_params(data):
                   [int(mask, 0) for mask in data["part"]], data.get("description", ""))
 
 
-def replay(trace, reading=None, keep=10):
+def replay(trace, keep=10):
     params = load_params(trace["set"])
-    model = BfyModel(params, train_en=trace["train_en"], part=trace["part"], first_cycle=trace["first_cycle"],
-                     reading=reading)
+    model = BfyModel(params, train_en=trace["train_en"], part=trace["part"], first_cycle=trace["first_cycle"])
     compare = Comparator(model, keep=keep)
     records = {record[0]: record for record in trace["records"]}
     last = max(records, default=trace["first_cycle"])
@@ -50,16 +49,10 @@ def replay(trace, reading=None, keep=10):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("trace")
-    parser.add_argument("--observed", action="store_true", help="use the readings the design was seen to follow")
-    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE", help="change one reading")
     args = parser.parse_args()
-    reading = dict(OBSERVED_READING) if args.observed else {}
-    for item in args.set:
-        name, _, value = item.partition("=")
-        reading[name] = None if value == "None" else int(value)
     with open(args.trace, encoding="utf-8") as handle:
         trace = json.load(handle)
-    model, compare = replay(trace, reading)
+    model, compare = replay(trace)
     print(compare.report())
     print(f"{len(model.completed)} accesses completed in the model")
     return 1 if compare.mismatch_count else 0

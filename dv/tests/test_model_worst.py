@@ -43,7 +43,6 @@ async def test_closed_write_tightness(dut):
     victim = case["victim"]
     bound = bounds[victim][CLOSED_WRITE]
     model = probe.model
-    observed = probe.observed
     params = env.params
     rng = rng_for(7, "worst")
     env.log.info("worst pattern for requestor %d on %s: model latency %d of bound %d when generated",
@@ -65,19 +64,19 @@ async def test_closed_write_tightness(dut):
         await launch(env, bursts, rng)
         while env.cycle < due + 700:
             await FallingEdge(dut.clk)
-        latencies = [access.latency for access in observed.completed
+        latencies = [access.latency for access in model.completed
                      if access.req == victim and access.klass == CLOSED_WRITE and abs(access.start - due) < 200]
         latency = max(latencies, default=0)
         best = max(best, latency)
-        env.log.info("attempt %d (shift %d, writes %d) at refresh %d: victim closed write %d cycles in the model with "
-                     "the observed readings (%d mismatches so far), %.3f of the bound", attempt, shift, write_shift,
-                     number, latency, probe.observed_compare.mismatch_count, latency / bound)
+        env.log.info("attempt %d (shift %d, writes %d) at refresh %d: victim closed write %d cycles in the model "
+                     "(%d model mismatches so far), %.3f of the bound", attempt, shift, write_shift, number, latency,
+                     probe.mismatch_count, latency / bound)
 
     problems = await model_checks(env, probe, bounds, "worst", compare=False)
     seen = await env.read_reg(f"MAXLAT[{victim}][{CLOSED_WRITE}]")
     ratio = seen / bound
-    env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, observed-reading model %d, bound %d, ratio %.3f "
-                 "(target %.2f)", victim, seen, best, bound, ratio, TARGET)
+    env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, model %d, bound %d, ratio %.3f (target %.2f)",
+                 victim, seen, best, bound, ratio, TARGET)
     if ratio < TARGET:
         problems.append(f"worst pattern reached {seen} of {bound} cycles ({ratio:.3f}), below {TARGET:.2f} of the bound")
     assert not problems, "\n".join(problems)

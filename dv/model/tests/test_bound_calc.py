@@ -71,12 +71,15 @@ def test_single_requestor_by_hand():
 
     Gaps: W to R 9 + 4 + 4 = 17, R to W tRTW 7, same type tCCD_L 5.
     Open read: entry 8, history at 7, W to R 17, RD at 24, data + 8 + 4 + 3 = 39, cycle 9.
-    Open write: 7 + 7 = 14, data + 8 + 1 + 3 = 26, cycle 6.
-    Closed: PRE entry max(8, 3 + 9 + 4 + 6, 3 + 4, 3 - 6 + 12) = 22 (phase 2, so the
+    Open write: the data is staged the cycle after the previous WR, so the
+    WR enters at 12, history at 11, R to W 7, WR at 18, data + 8 + 1 + 3 = 30,
+    cycle 7.
+    Closed: PRE entry max(8, 3 + 9 + 4 + 6, 3 + 4, -2 + 12) = 22 (phase 2, so the
     cycle may be lost), PRE at 4 (5 + 1) + 2 = 26, ACT entry max(26 + 6, 4 (6 + 2)) = 32,
-    ACT at 32 (history ends at 21, tFAW from 9 gives 25), column entry
+    ACT at 32 (the only earlier ACT is the victim's own at -2), column entry
     max(38, 4 (8 + 2)) = 40, WR at 46 (data 58, cycle 14), RD at 56 (data 71, cycle 17).
-    Refresh: PREA waits for WR + 19 from clock -1, so 20, REF at 28, bus free at 88.
+    Refresh: PREA waits for WR + 19 from clock -1 (and for D + 2), so 20, REF
+    at 28, bus free at 88.
     The victim's ACT issues at 88, RD or WR enters at max(94, 96) = 96 and issues
     there (no history after the refresh), WR done 108, RD done 111, cycle 27 either way.
     The due cycle is the ACT's cycle 8, so both closed bounds are 8 + 27 = 35.
@@ -84,7 +87,7 @@ def test_single_requestor_by_hand():
     params = param_sets.load("short_timing")
     part = [params.part[0]] + [0] * 7
     calc = BoundCalculator(params, part)
-    assert calc.table()[0] == [9, 35, 6, 35]
+    assert calc.table()[0] == [9, 35, 7, 35]
 
     terms = Terms()
     calc.bound(0, 3, terms)

@@ -81,12 +81,13 @@ def test_read_return_buffer_limits_entry():
     assert model.accesses[8].stream_cycle == 305
 
 
-def test_generator_holds_three_accesses():
-    """A port holds at most three accesses between stream entry and RD or WR issue."""
+def test_port_window_holds_five_accesses():
+    """Six lines of one AR: five enter at once, the sixth two cycles after the first line's RD (cycle 110)."""
     model = fresh()
     addr = address(model, 0, 0, 4, 0)
-    run_until(model, 104, {100: [lambda m: m.ar(0, addr, 24, 4, INCR)]})
-    assert [access.stream_cycle for access in model.accesses] == [101, 102, 103]
+    run_until(model, 120, {100: [lambda m: m.ar(0, addr, 24, 4, INCR)]})
+    assert [access.stream_cycle for access in model.accesses] == [101, 102, 103, 104, 105, 112]
+    assert model.completed[0].cas_clock // 4 == 110
 
 
 def test_r1_write_waiting_for_trcd_does_not_block_a_row_hit():
