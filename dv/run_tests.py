@@ -2,23 +2,39 @@
 """Butterfly-DMC test runner"""
 
 import argparse
+import ast
 import concurrent.futures
+import enum
+import fcntl
 import fnmatch
 import glob
+import json
 import os
+import re
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
 
+import known_issues
+from env import params as param_sets
+
 DV_DIR = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(DV_DIR)
 TESTS_DIR = os.path.join(DV_DIR, "tests")
-KNOWN_ISSUES = os.path.join(TESTS_DIR, "known_issues.txt")
+RUNNER = "top"
 TOPLEVEL = "bfy_dmc_top"
 SEED = 20260101
 MODULE_TIMEOUT_S = 1500
+LONG_TIMEOUT_S = 14400
 CLK_PERIOD_PS = 2728
+LOCK_NAME = "run.lock"
+DURATIONS_NAME = "durations.json"
+
+# Modules outside CI, run only with --long
+LONG_MODULES = {
+    "test_reset_values": "power-up waits at their reset values, about 257,000 cycles",
+}
 
 
 def read_file_list(path, seen=None):
@@ -49,24 +65,25 @@ def read_file_list(path, seen=None):
     return sources, includes
 
 
-def read_known_issues():
-    issues = {}
-    if not os.path.exists(KNOWN_ISSUES):
-        return issues
-    with open(KNOWN_ISSUES, encoding="utf-8") as handle:
-        for raw in handle:
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                raise SystemExit(f"known_issues.txt: {name} has no reason")
-            issues[name] = reason.strip()
-    return issues
-
-
-def is_known(name, issues):
-    return any(fnmatch.fnmatchcase(name, pattern) for pattern in issues)
+def lock_build_dir(build_dir):
+    """Holds the build directory for this run; returns the open lock file, or None when another run holds it."""
+    os.makedirs(build_dir, exist_ok=True)
+    path = os.path.join(build_dir, LOCK_NAME)
+    handle = open(path, "a+", encoding="utf-8")
+    try:
+        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except BlockingIOError:
+        handle.seek(0)
+        holder = handle.read().strip() or "unknown process"
+        handle.close()
+        print(f"build directory {os.path.relpath(build_dir, ROOT)} is in use by another test run ({holder}).\n"
+              f"Wait for it to finish or give this run its own folder with --build-dir.", flush=True)
+        return None
+    handle.seek(0)
+    handle.truncate()
+    handle.write(f"process {os.getpid()}, started {time.strftime('%H:%M:%S')}\n")
+    handle.flush()
+    return handle
 
 
 def build(build_dir, sources, includes, toplevel):
@@ -92,21 +109,76 @@ def build(build_dir, sources, includes, toplevel):
     )
 
 
-def run_module(module, build_dir, toplevel, testcase=None):
-    """Runs one cocotb test module in its own simulator process and returns its test results."""
-    test_dir = os.path.join(build_dir, "run_" + module)
+def parameter_names(function):
+    """Test-name suffixes of a single-option cocotb.parametrize, or None when they cannot be read here"""
+    for decorator in function.decorator_list:
+        if not (isinstance(decorator, ast.Call) and ast.unparse(decorator.func) == "cocotb.parametrize"):
+            continue
+        if decorator.args or len(decorator.keywords) != 1:
+            return None
+        option = decorator.keywords[0]
+        try:
+            values = list(eval(compile(ast.Expression(option.value), "<parametrize>", "eval"), {"param_sets": param_sets}))
+        except Exception:  # noqa: BLE001
+            return None
+
+        # Name the values as cocotb does: enum members by name, short identifiers as they are, otherwise by index
+        names = []
+        for value in values:
+            if isinstance(value, enum.Enum):
+                names.append(value.name)
+            elif isinstance(value, str) and len(value) <= 10 and value.isidentifier():
+                names.append(value)
+            else:
+                names = [str(index) for index in range(len(values))]
+                break
+        return [f"{option.arg}={name}" for name in names]
+    return []
+
+
+def module_jobs(module, testcase=None):
+    """(job label, test filter) for every test and parameter value of a module, so that they run in parallel"""
+    if testcase:
+        return [(module, testcase)]
+    with open(os.path.join(TESTS_DIR, module + ".py"), encoding="utf-8") as handle:
+        source = handle.read()
+    jobs = []
+    found = 0
+    for node in ast.parse(source).body:
+        if not isinstance(node, ast.AsyncFunctionDef):
+            continue
+        if not any(ast.unparse(item).startswith("cocotb.test") for item in node.decorator_list):
+            continue
+        found += 1
+        suffixes = parameter_names(node)
+        if suffixes:
+            jobs += [(f"{module}.{node.name}/{suffix}", rf"\.{node.name}/{re.escape(suffix)}$") for suffix in suffixes]
+        else:
+            jobs.append((f"{module}.{node.name}", rf"\.{node.name}(/.*)?$"))
+
+    # Run the module whole when a test is declared in a way the scan above does not see
+    if not jobs or found != len(re.findall(r"@cocotb\.test\b", source)):
+        return [(module, None)]
+    return jobs
+
+
+def run_job(module, label, test_filter, build_dir, toplevel):
+    """Runs the tests of one module that match the filter in their own simulator process and returns their results."""
+    timeout = LONG_TIMEOUT_S if module in LONG_MODULES else MODULE_TIMEOUT_S
+    test_dir = os.path.join(build_dir, "run_" + re.sub(r"[^\w.=-]+", "_", label))
     os.makedirs(test_dir, exist_ok=True)
     results = os.path.join(test_dir, "results.xml")
     if os.path.exists(results):
         os.remove(results)
     log_path = os.path.join(test_dir, "sim.log")
-    command = [sys.executable, __file__, "--simulate", module, "--build-dir", build_dir, "--toplevel", toplevel]
-    if testcase:
-        command += ["--testcase", testcase]
+    command = [sys.executable, __file__, "--simulate", module, "--build-dir", build_dir, "--toplevel", toplevel,
+               "--test-dir", test_dir]
+    if test_filter:
+        command += ["--testcase", test_filter]
     start = time.time()
     with open(log_path, "w", encoding="utf-8") as log:
         try:
-            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=MODULE_TIMEOUT_S, check=False)
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, check=False)
             timed_out = False
         except subprocess.TimeoutExpired:
             timed_out = True
@@ -125,20 +197,19 @@ def run_module(module, build_dir, toplevel, testcase=None):
                 note += ", skipped"
             outcomes.append((name, "fail" if failed or skipped else "pass", note))
     if timed_out:
-        outcomes.append((f"{module}", "fail", f"wall-clock time-out after {MODULE_TIMEOUT_S} s"))
+        outcomes.append((label, "fail", f"wall-clock time-out after {timeout} s"))
     elif not outcomes:
-        outcomes.append((f"{module}", "fail", "no results, simulator crashed or did not start"))
-    return module, outcomes, elapsed, log_path
+        outcomes.append((label, "fail", "no results, simulator crashed or did not start"))
+    return label, outcomes, elapsed, log_path
 
 
-def simulate(module, build_dir, toplevel, testcase):
+def simulate(module, build_dir, toplevel, testcase, test_dir):
     """Child process: one module on the shared build."""
     from cocotb_tools.runner import get_runner
 
     # The runner passes its own sys.path to the simulator as PYTHONPATH.
     sys.path[:0] = [DV_DIR, TESTS_DIR]
     runner = get_runner("verilator")
-    test_dir = os.path.join(build_dir, "run_" + module)
     runner.test(
         test_module=module,
         hdl_toplevel=toplevel,
@@ -173,34 +244,51 @@ def run_unit_tests(build_dir):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--long", action="store_true",
+                        help="also run the modules outside CI: " + ", ".join(LONG_MODULES))
     parser.add_argument("-k", "--pattern", default="test_*", help="test module pattern")
     parser.add_argument("--testcase", default=None, help="regular expression selecting tests inside the modules")
     parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 2, 8))
-    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "top"))
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "top"),
+                        help="folder for the build and the logs, held by one run at a time")
     parser.add_argument("--file-list", default=os.path.join(ROOT, "rtl", "bfy_dmc.f"))
     parser.add_argument("--sva-list", default=os.path.join(ROOT, "rtl", "bfy_dmc_sva.f"),
                         help="checker modules bound into the design, compiled when the list exists")
     parser.add_argument("--toplevel", default=TOPLEVEL)
     parser.add_argument("--no-unit", action="store_true", help="skip the environment unit tests")
     parser.add_argument("--simulate", default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--test-dir", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build_dir)
 
     if args.simulate:
-        simulate(args.simulate, build_dir, args.toplevel, args.testcase)
+        simulate(args.simulate, build_dir, args.toplevel, args.testcase, args.test_dir)
         return 0
 
-    issues = read_known_issues()
-    os.makedirs(build_dir, exist_ok=True)
+    try:
+        issues = known_issues.load()
+    except known_issues.KnownIssuesError as error:
+        print(f"known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
+    lock = lock_build_dir(build_dir)
+    if lock is None:
+        return 2
+
     outcomes = []
     if not args.no_unit:
         outcomes += run_unit_tests(build_dir)
 
+    # Select the modules, leaving the long ones out unless asked for
     modules = sorted(
         os.path.splitext(os.path.basename(path))[0]
         for path in glob.glob(os.path.join(TESTS_DIR, "test_*.py"))
         if fnmatch.fnmatchcase(os.path.splitext(os.path.basename(path))[0], args.pattern)
     )
+    if not args.long:
+        for module in [name for name in modules if name in LONG_MODULES]:
+            print(f"not run: {module}, outside CI ({LONG_MODULES[module]}), run it with --long", flush=True)
+            modules.remove(module)
     if not os.path.exists(args.file_list):
         outcomes.append(("build", "fail", f"file list {os.path.relpath(args.file_list, ROOT)} not found"))
     else:
@@ -218,28 +306,35 @@ def main():
             outcomes.append(("build", "fail", f"Verilator build failed: {error}"))
             modules = []
 
-    print(f"running {len(modules)} test modules on {args.jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_module, module, build_dir, args.toplevel, args.testcase) for module in modules]
-        for future in concurrent.futures.as_completed(futures):
-            module, results, elapsed, log_path = future.result()
-            for name, status, note in results:
-                flag = " (known issue)" if status == "fail" and is_known(name, issues) else ""
-                extra = f", {note}" if note else ""
-                print(f"{status.upper():4} {name}{flag}{extra}", flush=True)
-            print(f"     {module} finished in {elapsed:.0f} s, log {os.path.relpath(log_path, ROOT)}", flush=True)
-            outcomes += results
+    # Split the modules into jobs, the longest of the last run first
+    jobs = [(module, label, test_filter) for module in modules for label, test_filter in module_jobs(module, args.testcase)]
+    durations_path = os.path.join(build_dir, DURATIONS_NAME)
+    durations = {}
+    if os.path.exists(durations_path):
+        with open(durations_path, encoding="utf-8") as handle:
+            durations = json.load(handle)
+    jobs.sort(key=lambda job: -durations.get(job[1], float("inf")))
 
-    failed = [name for name, status, _ in outcomes if status == "fail"]
-    passed = [name for name, status, _ in outcomes if status == "pass"]
-    unexpected = [name for name in failed if not is_known(name, issues)]
-    known = [name for name in failed if is_known(name, issues)]
-    for name in known:
-        print(f"known issue: {name}: {issues[next(p for p in issues if fnmatch.fnmatchcase(name, p))]}")
-    for name in unexpected:
-        print(f"failure not in the known-issues list: {name}")
-    print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if unexpected else 0
+    # Run the jobs and report each result against the known-issues list
+    tally = known_issues.Tally(RUNNER, issues)
+    for name, status, note in outcomes:
+        tally.record(name, status == "pass", note)
+    start = time.time()
+    print(f"running {len(jobs)} jobs from {len(modules)} test modules on {args.jobs} workers", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_job, module, label, test_filter, build_dir, args.toplevel)
+                   for module, label, test_filter in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            label, results, elapsed, log_path = future.result()
+            durations[label] = round(elapsed, 1)
+            for name, status, note in results:
+                tally.record(name, status == "pass", note)
+            print(f"{RUNNER}: {label} finished in {elapsed:.0f} s, log {os.path.relpath(log_path, ROOT)}", flush=True)
+    print(f"{RUNNER}: jobs took {time.time() - start:.0f} s of wall time", flush=True)
+    with open(durations_path, "w", encoding="utf-8") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+    lock.close()
+    return tally.finish()
 
 
 if __name__ == "__main__":

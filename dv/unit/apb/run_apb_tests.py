@@ -3,7 +3,6 @@
 
 import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -11,6 +10,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "apb"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 
 SOURCES = [
     "rtl/common/bfy_pkg.sv",
@@ -34,26 +36,13 @@ RUNS = [
 ]
 
 
-def count_results(xml_file):
-    """Return (passed, failed) from a cocotb results file."""
-    if not xml_file.exists():
-        print(f"missing results file {xml_file}", flush=True)
-        return 0, 1
-    passed = failed = 0
-    for case in ElementTree.parse(xml_file).getroot().iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-            print(f"  FAIL {case.get('name')}", flush=True)
-        elif case.find("skipped") is not None:
-            failed += 1
-            print(f"  SKIPPED counts as failed: {case.get('name')}", flush=True)
-        else:
-            passed += 1
-            print(f"  pass {case.get('name')}", flush=True)
-    return passed, failed
-
-
 def main():
+    try:
+        tally = known_issues.Tally("apb", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"apb: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
     runner = get_runner("verilator")
     print(f"building {len(SOURCES)} sources into {BUILD}", flush=True)
     runner.build(
@@ -66,7 +55,6 @@ def main():
         always=True,
     )
 
-    total_passed = total_failed = 0
     for name, pclk_ps, seed in RUNS:
         print(f"running {name}: pclk {pclk_ps} ps, seed {seed}", flush=True)
         results = BUILD / f"results_{name}.xml"
@@ -76,20 +64,16 @@ def main():
             run_suite(runner, results, pclk_ps, seed)
         except (RuntimeError, SystemExit) as error:
             print(f"{name}: simulator ended with an error: {error}", flush=True)
-        passed, failed = count_results(results)
-        missing = EXPECTED_TESTS - passed - failed
+        cases = known_issues.read_results(results)
+        for test, passed in cases:
+            tally.record(f"{name}.{test}", passed)
+        missing = EXPECTED_TESTS - len(cases)
         if missing > 0:
-            print(f"{name}: {missing} tests have no result, counted as failed", flush=True)
-            failed += missing
-        print(f"{name}: {passed} passed, {failed} failed", flush=True)
-        total_passed += passed
-        total_failed += failed
+            tally.broken(f"{name}: {missing} tests have no result")
 
-    if total_passed == 0:
-        total_failed += 1
-        print("no test ran", flush=True)
-    print(f"{total_passed} passed, {total_failed} failed", flush=True)
-    return 1 if total_failed else 0
+    if tally.passed == 0:
+        tally.broken("no test ran")
+    return tally.finish()
 
 
 def run_suite(runner, results, pclk_ps, seed):

@@ -9,11 +9,14 @@ directed cases name requestors and banks that exist only at product size.
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "arb"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 
 SOURCES = [
     ROOT / "rtl/common/bfy_pkg.sv",
@@ -52,43 +55,48 @@ def run_build(name, num_req, num_bg, testcases):
         always=True,
     )
     print(f"arbiter: running {name} size tests", flush=True)
-    results = runner.test(
-        test_module="test_arbiter",
-        hdl_toplevel="bfy_arbiter_harness",
-        build_dir=build_dir,
-        test_dir=HERE,
-        testcase=testcases,
-        results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": str(HERE), "ARB_NUM_REQ": str(num_req),
-                   "ARB_NUM_BG": str(num_bg)},
-    )
-    total, failed = get_results(results)
-    print(f"arbiter: {name} size, {total - failed} passed, {failed} failed", flush=True)
-    return total, failed
+    results = build_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    try:
+        runner.test(
+            test_module="test_arbiter",
+            hdl_toplevel="bfy_arbiter_harness",
+            build_dir=build_dir,
+            test_dir=HERE,
+            testcase=testcases,
+            results_xml=str(results),
+            extra_env={"PYTHONPATH": str(HERE), "ARB_NUM_REQ": str(num_req),
+                       "ARB_NUM_BG": str(num_bg)},
+        )
+    except (RuntimeError, SystemExit) as error:
+        # A simulator that stops with an error exits through here; the results file says what ran.
+        print(f"arbiter: {name} size simulator ended with {error!r}", flush=True)
+    return known_issues.read_results(results)
 
 
 def main() -> int:
+    try:
+        tally = known_issues.Tally("arbiter", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"arbiter: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
     missing = [str(path) for path in SOURCES if not path.exists()]
     if missing:
-        print("arbiter: missing sources " + ", ".join(missing), flush=True)
-        print("0 passed, 1 failed")
-        return 1
-    passed = 0
-    failed = 0
-    broken = False
+        tally.broken("missing sources " + ", ".join(missing))
+        return tally.finish()
     for name, num_req, num_bg, testcases in BUILDS:
         try:
-            total, fails = run_build(name, num_req, num_bg, testcases)
+            cases = run_build(name, num_req, num_bg, testcases)
         except Exception as error:  # a build or simulator crash counts as a failure
-            print(f"arbiter: {name} size did not run: {error}", flush=True)
-            failed += 1
-            broken = True
+            tally.broken(f"{name} size did not run: {error}")
             continue
-        passed += total - fails
-        failed += fails
-        broken = broken or total == 0
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or broken else 0
+        if not cases:
+            tally.broken(f"{name} size reported no test")
+        for test, passed in cases:
+            tally.record(f"{name}.{test}", passed)
+    return tally.finish()
 
 
 if __name__ == "__main__":

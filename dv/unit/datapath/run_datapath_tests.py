@@ -3,7 +3,6 @@
 
 import argparse
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -11,6 +10,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "datapath"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 
 COMMON = [
     ROOT / "rtl/common/bfy_pkg.sv",
@@ -62,24 +64,9 @@ def run_bench(top, sources, module, seed, testcase):
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
             testcase=testcase,
         )
-    except Exception as error:  # failing tests or a simulator stop land here
-        print(f"[datapath] {top}: simulator reported {error}", flush=True)
+    except (Exception, SystemExit) as error:  # failing tests or a simulator stop land here
+        print(f"[datapath] {top}: simulator reported {error!r}", flush=True)
     return results
-
-
-def count_results(results):
-    """Passed and failed test names from a results file; a missing file is a failure."""
-    if not results.exists():
-        return [], [f"{results.name}: no results written"]
-    passed = []
-    failed = []
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        name = f"{case.get('classname')}.{case.get('name')}"
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(name)
-        else:
-            passed.append(name)
-    return passed, failed
 
 
 def main():
@@ -87,9 +74,13 @@ def main():
     parser.add_argument("--bench", choices=[bench[0] for bench in BENCHES], action="append")
     parser.add_argument("--testcase", action="append")
     args = parser.parse_args()
+    try:
+        tally = known_issues.Tally("datapath", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"datapath: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
 
-    all_passed = []
-    all_failed = []
     expected = {"test_wdata_path": 6, "test_rdata_path": 6, "test_lat_mon": 5}
     for top, sources, module, seed in BENCHES:
         if args.bench and top not in args.bench:
@@ -98,20 +89,19 @@ def main():
             results = run_bench(top, sources, module, seed, args.testcase)
         except Exception as error:  # a crashed build or simulator is a failure
             print(f"[datapath] {top}: {error}", flush=True)
-            all_failed.append(f"{module}: build or simulation crashed")
+            tally.broken(f"{module}: build or simulation crashed")
             continue
-        passed, failed = count_results(results)
-        if not args.testcase and len(passed) + len(failed) < expected[module]:
-            failed.append(f"{module}: only {len(passed) + len(failed)} of {expected[module]} tests reported")
-        for name in passed:
-            print(f"[datapath] PASS {name}", flush=True)
-        for name in failed:
-            print(f"[datapath] FAIL {name}", flush=True)
-        all_passed += passed
-        all_failed += failed
+        cases = known_issues.read_results(results)
+        if not results.exists():
+            tally.broken(f"{module}: no results written")
+        elif not args.testcase and len(cases) < expected[module]:
+            tally.broken(f"{module}: only {len(cases)} of {expected[module]} tests reported")
+        for name, passed in cases:
+            tally.record(f"{module}.{name}", passed)
 
-    print(f"{len(all_passed)} passed, {len(all_failed)} failed", flush=True)
-    return 1 if all_failed or not all_passed else 0
+    if tally.passed == 0:
+        tally.broken("no test passed")
+    return tally.finish()
 
 
 if __name__ == "__main__":
