@@ -1,36 +1,4 @@
-"""Butterfly-DMC worst-case latency bound calculator.
-
-The bound follows the single-request analysis of "Worst Case Analysis of DRAM
-Latency in Multi-Requestor Systems" (Wu, Krish, Pellizzoni): the latency of
-an access splits into arrival to column command, which depends on the state
-of its bank (PRE, ACT, tRP, tRCD, tRAS, tRC and the other requestors' ACTs
-under tRRD and tFAW), and column command to data, which is worst when the
-other requestors alternate reads and writes (tRTW, tWTR, tCCD). Each
-interfering requestor delays a command of the requestor under analysis at
-most once per command type, because it holds at most one command in the
-global FIFO and a younger command never passes an older one of its type.
-
-The calculator extends the analysis with the controller's own rules, as the
-interface specification states them:
-
-* latency runs from the start cycle to the completion cycle, in cycles;
-* a command enters the FIFO no earlier than 4 (d + 2), two cycles after the
-  requestor's previous command or the start (front end), and data completes
-  a fixed number of clocks after RD or WR (back end);
-* at most one ACT, one RD or WR and one PRE issue per cycle, a candidate
-  that finds its phase taken by an older candidate moves to a later phase,
-  and a second PRE waits for the next cycle;
-* refresh: at most one refresh falls into a bound; its drain, PREA, tRP,
-  REF and tRFC are counted, and the refresh's PREA replaces the victim's own
-  precharge where that is the worse case;
-* bank groups: every gap between two commands of the chain is taken at its
-  _L value, because the order of the interfering commands is not known and
-  consecutive ones may share a bank group; the _S values can only shorten a
-  gap, so they do not enter the bound.
-
-All times below are DRAM clocks (nCK) relative to clock 4 S, where S is the
-start cycle, unless a name ends in _cyc.
-"""
+"""Butterfly-DMC worst-case latency bound calculator."""
 
 import itertools
 
@@ -82,6 +50,43 @@ class BoundCalculator:
 
     params: an object with the specification's timing and DFI names as
     attributes (CL, CWL, tRCD, ..., tphy_wrlat, ...). part: 8 bank masks.
+
+    The bound follows the single-request analysis of "Worst Case Analysis of DRAM
+    Latency in Multi-Requestor Systems" (Wu, Krish, Pellizzoni): the latency of
+    an access splits into arrival to column command, which depends on the state
+    of its bank (PRE, ACT, tRP, tRCD, tRAS, tRC and the other requestors' ACTs
+    under tRRD and tFAW), and column command to data, which is worst when the
+    other requestors alternate reads and writes (tRTW, tWTR, tCCD). Each
+    interfering requestor delays a command of the requestor under analysis at
+    most once per command type, because it holds at most one command in the
+    global FIFO and a younger command never passes an older one of its type.
+
+    The calculator extends the analysis with the controller's own rules, as the
+    interface specification states them:
+
+    * latency runs from the start cycle to the completion cycle, in cycles;
+    * a command enters the FIFO no earlier than 4 (d + 2), two cycles after the
+      requestor's previous command or the start (front end), and data completes
+      a fixed number of clocks after RD or WR (back end);
+    * at most one ACT, one RD or WR and one PRE issue per cycle, a candidate
+      that finds its phase taken by an older candidate moves to a later phase,
+      and a second PRE waits for the next cycle;
+    * write staging: a WR enters no earlier than two cycles after its data is
+      staged, which is the cycle after the requestor's previous WR;
+    * refresh: at most one refresh falls into a bound; its drain, PREA (two
+      cycles after the due cycle and after the last drained RD or WR at the
+      earliest), tRP, REF and tRFC are counted. The refresh can fall due
+      before the victim's PRE, so that the refresh's PREA replaces it, or
+      after the PRE and before the ACT, so that the victim pays both; the
+      bound takes the worse of the two instead of adding the refresh to the
+      whole closed path;
+    * bank groups: every gap between two commands of the chain is taken at its
+      _L value, because the order of the interfering commands is not known and
+      consecutive ones may share a bank group; the _S values can only shorten a
+      gap, so they do not enter the bound.
+
+    All times below are DRAM clocks (nCK) relative to clock 4 S, where S is the
+    start cycle, unless a name ends in _cyc.
     """
 
     def __init__(self, params, part=None):

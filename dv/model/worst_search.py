@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Search for the closed-write worst pattern with the reference model.
-
-The pattern puts the victim's closed write just ahead of a refresh. The
-victim first writes a row-hit line and then a line of another row in the
-same bank, so its PRE waits for write recovery. Every other requestor
-touches an idle bank of its own at a chosen cycle around the victim's
-writes, so its ACT competes with the victim's and its RD or WR joins the
-refresh drain, and follows with row hits that compete after the refresh.
-A hill climb over the cycles and the read or write choices maximizes the
-victim's latency in the model. The result is written as a test case file.
-"""
+"""Closed-write worst pattern search."""
 
 import argparse
 import json
@@ -102,6 +92,17 @@ def mutate(genome, rng):
 
 
 def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_better=None):
+    """Hill climb from START towards the longest closed write of the victim.
+
+    The pattern puts the victim's closed write just ahead of a refresh. The
+    victim first writes a row-hit line and then a line of another row in the
+    same bank, so its PRE waits for write recovery. Every other requestor
+    touches an idle bank of its own at a chosen cycle around the victim's
+    writes, so its ACT competes with the victim's and its RD or WR joins the
+    refresh drain, and follows with row hits that compete after the refresh.
+    A hill climb over the cycles and the read or write choices maximizes the
+    victim's latency in the model. The result is written as a test case file.
+    """
     rng = random.Random(seed)
     best_genome = START
     best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag)
@@ -121,7 +122,7 @@ def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--set", default="ddr4_2933_jedec")
     parser.add_argument("--victim", type=int, default=0)
     parser.add_argument("--seed", type=int, default=5)
