@@ -188,12 +188,16 @@ class BfyModel:
     the commands predicted on DFI in that cycle and advances to the next one.
     Event methods: ar(), aw(), w(), r(), init_complete(), train_done().
 
+    reading is accepted from callers written while the port window, the
+    write staging and the PREA cycle were open points. The specification
+    now fixes them, and the model follows it whatever is passed.
+
     T0 with training is taken as the cycle after dfi_train_done is first
     seen high, and dfi_train_start as rising in the first cycle whose first
     clock is at or after the end of the tZQinit and tDLLK waits.
     """
 
-    def __init__(self, params, train_en=True, part=None, first_cycle=0):
+    def __init__(self, params, train_en=True, part=None, first_cycle=0, reading=None):
         self.params = params
         self.train_en = train_en
         self.part = list(part if part is not None else params.part)
