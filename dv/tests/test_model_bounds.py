@@ -19,7 +19,7 @@ async def test_bounds_adversarial(dut, set_name):
         await worker.join()
     env.log.info("%s: adversarial traffic done in %d cycles, %d refreshes", set_name, env.cycle - start,
                  len(probe.model.refreshes))
-    problems = await model_checks(env, probe, bounds, f"adversarial_{set_name}", compare=False)
+    problems = await model_checks(env, probe, bounds, f"adversarial_{set_name}")
     assert not problems, "\n".join(problems)
 
 
@@ -32,5 +32,5 @@ async def test_bounds_random_reads_writes(dut):
     for port in ports:
         await port.join()
     env.log.info("random: %d refreshes during the traffic", len(probe.model.refreshes))
-    problems = await model_checks(env, probe, bounds, "random", compare=False)
+    problems = await model_checks(env, probe, bounds, "random")
     assert not problems, "\n".join(problems)

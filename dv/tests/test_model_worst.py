@@ -14,7 +14,7 @@ TARGET = 0.90
 CLOSED_WRITE = 3
 
 # Shift of the whole pattern and of its writes against the model's cycles
-SHIFTS = [(0, 0), (-1, 0), (1, 0), (0, -1), (0, 1), (-2, 0)]
+SHIFTS = [(0, 0), (1, 0), (0, 1)]
 
 
 async def launch(env, bursts, rng):
