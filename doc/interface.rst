@@ -596,12 +596,14 @@ meets its wait.
 #. ZQCL ``tMOD`` after the last MRS.
 #. The engine waits until ``tZQinit`` after the ZQCL and ``tDLLK`` after the
    MRS to MR0.
-#. If ``CTRL.TRAIN_EN`` is set, ``dfi_train_start`` rises and stays high until
+#. If ``CTRL.TRAIN_EN`` is set, ``dfi_train_start`` rises in the cycle in
+   which the waits of the previous step end and stays high until
    ``dfi_train_done`` is seen high. The PHY may drive the DRAM during
    training, and the MR6 value it trains is kept (the controller writes MR6
    again only at the next initialization).
 #. ``STATUS.INIT_DONE`` is set, the ports open and the refresh schedule
-   starts in this cycle, called ``T0``.
+   starts in cycle ``T0``: the cycle after ``dfi_train_done`` is first seen
+   high, or without training the cycle in which the waits of step 6 end.
 
 ``CTRL.INIT_START`` is accepted only while ``STATUS.INIT_DONE`` and
 ``STATUS.INIT_BUSY`` are both clear (before the first initialization) or
