@@ -11,6 +11,9 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "refresh"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 TOP = "bfy_refresh_harness"
 SOURCES = [
     ROOT / "rtl" / "common" / "bfy_pkg.sv",
@@ -53,6 +56,12 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
     build = parser.parse_args().build_dir.resolve()
+    try:
+        tally = known_issues.Tally("refresh", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"refresh: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
 
     runner = get_runner("verilator")
     print(f"refresh: building {TOP} into {build.name}", flush=True)
@@ -76,8 +85,6 @@ def main() -> int:
         print(f"0 passed, {len(TESTS) * len(SEEDS)} failed")
         return 1
 
-    passed = 0
-    failed = 0
     for seed in SEEDS:
         results_xml = build / f"results_seed{seed}.xml"
         if results_xml.exists():
@@ -97,15 +104,11 @@ def main() -> int:
             )
         except Exception as error:  # a crashed simulation still reports what it finished
             print(f"refresh: simulation with seed {seed} stopped: {error}", flush=True)
-        good, bad = count_results(results_xml)
-        for name in bad:
-            print(f"refresh: seed {seed} {name} FAILED", flush=True)
-        print(f"refresh: seed {seed}: {len(good)} passed, {len(bad)} failed", flush=True)
-        passed += len(good)
-        failed += len(bad)
+        good, _ = count_results(results_xml)
+        for name in TESTS:
+            tally.record(f"seed{seed}.{name}", name in good)
 
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    return tally.finish()
 
 
 if __name__ == "__main__":

@@ -10,6 +10,9 @@ from cocotb_tools.runner import get_results, get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "sched"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 FILE_LIST = ROOT / "rtl" / "bfy_sched.f"
 SEED = 20261
 TESTS = [
@@ -31,15 +34,6 @@ TESTS = [
     "test_back_to_back_write_staging",
 ]
 
-# Failing tests kept in the suite, each with its reason. They are run and
-# reported, and do not fail the run.
-KNOWN_ISSUES = {
-    "test_random_short_model_refresh": "the reference model places PREA in the cycle after the last "
-    "drained RD or WR (cycle 694 after a RD in cycle 693, due cycle 689), and the Refresh section of "
-    "the interface specification places it no earlier than that cycle plus 2, where the scheduler has it",
-}
-
-
 def sources():
     lines = FILE_LIST.read_text(encoding="utf-8").splitlines()
     return [ROOT / line.strip() for line in lines if line.strip() and not line.startswith("#")]
@@ -49,6 +43,12 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
     build = parser.parse_args().build_dir.resolve()
+    try:
+        tally = known_issues.Tally("sched", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"sched: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
 
     files = sources()
     missing = [str(path.relative_to(ROOT)) for path in files if not path.exists()]
@@ -71,9 +71,6 @@ def main() -> int:
         log_file=build / "build.log",
     )
 
-    passed = 0
-    failed = 0
-    unexpected = 0
     for test in TESTS:
         print(f"sched: running {test}", flush=True)
         results = build / f"{test}.xml"
@@ -98,20 +95,9 @@ def main() -> int:
         if total != 1:
             print(f"sched: {test} reported {total} results", flush=True)
             fails = 1
-        if fails:
-            failed += 1
-            if test in KNOWN_ISSUES:
-                print(f"sched: {test} FAILED, known issue: {KNOWN_ISSUES[test]}", flush=True)
-            else:
-                print(f"sched: {test} FAILED", flush=True)
-                unexpected += 1
-        else:
-            passed += 1
-            note = " (listed as a known issue, now passing)" if test in KNOWN_ISSUES else ""
-            print(f"sched: {test} passed{note}", flush=True)
+        tally.record(test, not fails)
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unexpected else 0
+    return tally.finish()
 
 
 if __name__ == "__main__":
