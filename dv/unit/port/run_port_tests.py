@@ -5,11 +5,14 @@ import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent.parent
 BUILD = ROOT / "build" / "port"
+
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
 
 SOURCES = [
     "rtl/common/bfy_pkg.sv",
@@ -50,10 +53,6 @@ TESTS = {
     "test_reset_mid_traffic": 22,
 }
 
-# Tests that fail today and stay in the suite, with the reason. They are
-# reported but do not fail the run.
-KNOWN_ISSUES = {}
-
 
 def build(runner):
     runner.build(
@@ -73,9 +72,12 @@ def build(runner):
 
 
 def run_one(runner, name, seed):
-    """Run one test and return (total, failures), a crash counting as one failure."""
+    """Run one test and return its results, empty when the simulator crashed before writing any."""
+    results = BUILD / f"{name}.xml"
+    if results.exists():
+        results.unlink()
     try:
-        results = runner.test(
+        runner.test(
             hdl_toplevel="tb_bfy_axi_port",
             test_module="test_port",
             testcase=name,
@@ -83,52 +85,43 @@ def run_one(runner, name, seed):
             build_dir=BUILD,
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-            results_xml=str(BUILD / f"{name}.xml"),
+            results_xml=str(results),
             extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
         )
-        return get_results(results)
-    except (RuntimeError, OSError, RecursionError) as error:
-        print(f"port: {name} crashed: {error}", flush=True)
-        return 1, 1
+    except (RuntimeError, OSError, RecursionError, SystemExit) as error:
+        print(f"port: {name} crashed: {error!r}", flush=True)
+    return known_issues.read_results(results)
 
 
 def main() -> int:
+    try:
+        tally = known_issues.Tally("port", known_issues.load())
+    except known_issues.KnownIssuesError as error:
+        print(f"port: known-issues list: {error}", flush=True)
+        print("0 passed, 1 failed, 0 known issues")
+        return 1
     selected = sys.argv[1:] or list(TESTS)
     unknown = [name for name in selected if name not in TESTS]
     if unknown:
-        print(f"port: unknown tests {unknown}", flush=True)
-        print(f"0 passed, {len(selected)} failed, 0 known issues")
-        return 1
+        tally.broken(f"unknown tests {unknown}")
+        return tally.finish()
     runner = get_runner("verilator")
     print(f"port: building into {BUILD}", flush=True)
     try:
         build(runner)
     except (RuntimeError, OSError) as error:
-        print(f"port: build failed: {error}", flush=True)
-        print(f"0 passed, {len(selected)} failed, 0 known issues")
-        return 1
+        tally.broken(f"build failed: {error}")
+        return tally.finish()
 
-    passed = 0
-    failed = 0
-    known = 0
     for name in selected:
         seed = TESTS[name]
         print(f"port: running {name} with seed {seed}", flush=True)
-        total, fails = run_one(runner, name, seed)
-        if total != 1:
-            print(f"port: {name} did not report exactly one result", flush=True)
-            failed += 1
-        elif fails == 0:
-            print(f"port: {name} passed", flush=True)
-            passed += 1
-        elif name in KNOWN_ISSUES:
-            print(f"port: {name} failed, known issue: {KNOWN_ISSUES[name]}", flush=True)
-            known += 1
-        else:
-            print(f"port: {name} FAILED", flush=True)
-            failed += 1
-    print(f"{passed} passed, {failed} failed, {known} known issues")
-    return 1 if failed else 0
+        cases = run_one(runner, name, seed)
+        if [test for test, _ in cases] != [name]:
+            tally.broken(f"{name} did not report exactly one result")
+            continue
+        tally.record(name, cases[0][1])
+    return tally.finish()
 
 
 if __name__ == "__main__":
