@@ -21,18 +21,15 @@ ACT_TARGETS = (-1, -2, -3, 0)
 
 
 class AxiLog:
-    """AR and AW handshakes per port, with cycle and address"""
+    """AR handshakes per port, with cycle and address"""
 
     def __init__(self, env):
         self.ar = {port: [] for port in range(8)}
-        self.aw = {port: [] for port in range(8)}
         env.axi_listeners.append(self.feed)
 
     def feed(self, port, channel, cycle, fields):
         if channel == "ar":
             self.ar[port].append((cycle, fields[1]))
-        elif channel == "aw":
-            self.aw[port].append((cycle, fields[1]))
 
 
 class Schedule:
