@@ -67,3 +67,7 @@ synth:
 
 pnr:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr
+
+# Line, branch and cover point coverage over the unit and top-level tests
+coverage:
+	$(PYTHON) scripts/coverage.py

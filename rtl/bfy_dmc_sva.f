@@ -18,3 +18,4 @@ rtl/sva/bfy_reset_sync_sva.sv
 rtl/sva/bfy_sched_sva.sv
 rtl/sva/bfy_sync_sva.sv
 rtl/sva/bfy_wdata_path_sva.sv
+rtl/sva/bfy_dmc_cover.sv
