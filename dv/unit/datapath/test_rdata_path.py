@@ -73,18 +73,22 @@ class ReadModel:
 
 
 async def read_case(
-    dut, name, rddata_en, rdlat, seed, count, gaps, faults=None, init_low=0, noise=0.0, clock_running=False
+    dut, name, rddata_en, rdlat, seed, count, gaps, faults=None, init_low=0, noise=0.0, clock_running=False,
+    clocks=None,
 ):
     """Run RDs with a PHY that answers at X unless a fault moves or drops a burst.
 
     faults maps a RD index to ("drop",), ("late", clocks) or ("hole", chunk).
     Before cycle init_low the init done input is low, and the PHY drives
-    random valid clocks with probability noise.
+    random valid clocks with probability noise. clocks, when given, places
+    the RDs at those clocks instead of count RDs spaced by gaps.
     """
     faults = faults or {}
     rng = new_rng(seed)
     first_clock = (init_low + 1) * NUM_PHASE + rng.randrange(NUM_PHASE)
-    clocks = spaced_clocks(rng, count, first=first_clock, gaps=gaps)
+    if clocks is None:
+        clocks = spaced_clocks(rng, count, first=first_clock, gaps=gaps)
+    count = len(clocks)
     model = ReadModel(rddata_en, rdlat)
     issues = {}
     valid = {}
@@ -188,6 +192,38 @@ async def read_dropped_burst(dut):
     )
     errors = sum(line["err"] for line in lines.values())
     assert errors == 2 and not stray, f"dropped: model expected 2 errored lines and no stray, got {errors}, {stray}"
+
+
+@cocotb.test()
+async def read_hole_every_chunk(dut):
+    """A burst missing one clock answers SLVERR, for every chunk at every start phase of X.
+
+    With X at phase 1 to 3 the burst straddles two cycles, and the hole
+    falls in either part.
+    """
+    rddata_en, rdlat = 19, 8
+    clocks = []
+    faults = {}
+    clock = 2 * NUM_PHASE
+
+    # follow each RD with a hole by a clean one
+    for x_phase in range(NUM_PHASE):
+        for hole in range(NUM_PHASE):
+            while (clock + rddata_en + rdlat) % NUM_PHASE != x_phase:
+                clock += 1
+            faults[len(clocks)] = ("hole", hole)
+            clocks.append(clock)
+            clocks.append(clock + 5)
+            clock += 10
+
+    lines, stray = await read_case(
+        dut, "hole_every_chunk", rddata_en, rdlat, seed=211, count=0, gaps=(), faults=faults, clocks=clocks
+    )
+    errors = sum(line["err"] for line in lines.values())
+    expected = NUM_PHASE * NUM_PHASE
+    assert errors == expected and not stray, (
+        f"hole_every_chunk: model expected {expected} errored lines and no stray, got {errors}, {stray}"
+    )
 
 
 @cocotb.test()
