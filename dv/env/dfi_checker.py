@@ -14,11 +14,10 @@ API
         Signal-level events: "init_start" (dfi_init_start rises),
         "init_complete" (first cycle dfi_init_complete is high),
         "reset_n_rise", "reset_n_fall", "cke_rise", "train_start",
-        "train_done", "init_done" (STATUS.INIT_DONE set, cycle T0; pass
-        phase=slack for a window of T0 to T0 + slack cycles). Without an
-        "init_done" event, T0 is taken as 1 to 4 cycles after the
-        cycle dfi_train_done is first high, or after the tZQinit and tDLLK
-        waits when training is off.
+        "train_done", "init_done" (STATUS.INIT_DONE set, cycle T0). T0 is
+        the cycle after dfi_train_done is first high, or without training
+        the cycle in which the tZQinit and tDLLK waits end. An "init_done"
+        event sets T0 when neither is known and must fall on T0 otherwise.
     set_params(params), set_partition(part), set_train_en(flag)
         Reconfiguration while drained. New MRS values are expected from then on.
     finish(cycle)
@@ -31,9 +30,6 @@ INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 MAINTENANCE = ("PREA", "REF", "MRS", "ZQCL")
 MAX_STORED_ERRORS = 50
 NEVER = -(10**12)
-
-# STATUS.INIT_DONE is not visible on DFI, so T0 is taken as a window this many cycles wide.
-T0_SLACK = 3
 
 
 class DfiChecker:
@@ -87,8 +83,10 @@ class DfiChecker:
         self.mrs_expected_clock = None
         self.zqcl_clock = None
 
+        # T0 is exact, and t0_low and t0_high stay equal for the tests that read them
         self.t0_low = None
         self.t0_high = None
+        self.init_done_seen = False
         self.refs_done = 0
 
     def set_params(self, params):
@@ -138,16 +136,15 @@ class DfiChecker:
         return -(-(4 * t0 + k * self.params.tREFI) // 4)
 
     def _refresh_window(self, k):
-        """Earliest and latest legal REF cycle of refresh k, and the cycle from which it is surely pending."""
-        early = self._due_cycle(self.t0_low, k)
-        pending = self._due_cycle(self.t0_high, k)
-        return early, pending + self._limit, pending
+        """Due cycle and latest legal REF cycle of refresh k."""
+        due = self._due_cycle(self.t0_low, k)
+        return due, due + self._limit
 
     def _check_overdue(self, cycle):
         if self.t0_low is None:
             return
         k = self.refs_done + 1
-        _, late, _ = self._refresh_window(k)
+        _, late = self._refresh_window(k)
         if cycle > late:
             self._error(4 * cycle, f"refresh {k} not issued by cycle {late} (due-to-REF limit {self._limit} cycles)")
             self.refs_done += 1
@@ -199,23 +196,39 @@ class DfiChecker:
             if self.init_phase != "training":
                 self._error(clock, "dfi_train_done seen with no training requested")
             else:
-                self._start_running(cycle + 1, cycle + 1 + T0_SLACK)
+                self._start_running(cycle + 1)
         elif name == "init_done":
-            if self.init_phase not in ("zq_wait", "training"):
-                self._error(clock, f"initialization done during step {self.init_phase}")
-            elif self.zqcl_clock is not None:
-                self._need(4 * (cycle + phase), self.zqcl_clock + self.params.tZQinit, "init done after ZQCL + tZQinit")
-                self._need(4 * (cycle + phase), self.mr0_dll_reset + self.params.tDLLK, "init done after MR0 + tDLLK")
-            self._start_running(cycle, cycle + phase)
+            self._on_init_done(cycle)
         else:
             raise ValueError(f"unknown event {name}")
 
-    def _start_running(self, low, high):
-        self.t0_low = low
-        self.t0_high = high
+    def _on_init_done(self, cycle):
+        clock = 4 * cycle
+        if self.init_done_seen:
+            self._error(clock, "initialization done twice")
+        elif self.init_phase == "running" and self.t0_low is not None:
+            if cycle != self.t0_low:
+                self._error(clock, f"initialization done in cycle {cycle}, T0 is cycle {self.t0_low}")
+        elif self.init_phase not in ("zq_wait", "training"):
+            self._error(clock, f"initialization done during step {self.init_phase}")
+        else:
+            if self.zqcl_clock is not None:
+                self._need(clock, self.zqcl_clock + self.params.tZQinit, "init done after ZQCL + tZQinit")
+                self._need(clock, self.mr0_dll_reset + self.params.tDLLK, "init done after MR0 + tDLLK")
+            self._start_running(cycle)
+        self.init_done_seen = True
+
+    def _start_running(self, t0):
+        self.t0_low = t0
+        self.t0_high = t0
         self.refs_done = 0
         self.init_phase = "running"
         self.stats["init_sequences"] += 1
+
+    @staticmethod
+    def _wait_end(cycle, wait):
+        """First cycle e with 4 e >= 4 cycle + wait and e >= cycle + 1."""
+        return max(-(-(4 * cycle + wait) // 4), cycle + 1)
 
     @staticmethod
     def _phase0_at_or_after(clock):
@@ -303,10 +316,10 @@ class DfiChecker:
                 self.zqcl_clock = clock
                 self.init_phase = "zq_wait"
                 if not self.train_en:
-                    ready = max(clock + self.params.tZQinit, self.mr0_dll_reset + self.params.tDLLK)
-                    self._start_running(-(-ready // 4), -(-ready // 4) + T0_SLACK)
+                    self._start_running(max(self._wait_end(clock // 4, self.params.tZQinit),
+                                            self._wait_end(self.mr0_dll_reset // 4, self.params.tDLLK)))
             return
-        if self.init_phase in ("zq_wait", "training"):
+        if self.init_phase in ("zq_wait", "training") or clock < 4 * self.t0_low:
             self._error(clock, f"{name} before initialization was done")
             return
         if name in MAINTENANCE and clock % 4:
@@ -424,13 +437,13 @@ class DfiChecker:
         if self.t0_low is None:
             return
         k = self.refs_done + 1
-        early, late, pending = self._refresh_window(k)
+        due, late = self._refresh_window(k)
         cycle = clock // 4
-        if cycle < early:
-            self._error(clock, f"REF {k} in cycle {cycle}, before its due cycle {early}")
+        if cycle < due:
+            self._error(clock, f"REF {k} in cycle {cycle}, before its due cycle {due}")
         elif cycle > late:
             self._error(clock, f"REF {k} in cycle {cycle}, over the due-to-REF limit (latest {late})")
-        delay = cycle - pending
+        delay = cycle - due
         best = self.stats["ref_delay_max"]
         self.stats["ref_delay_max"] = delay if best is None else max(best, delay)
         self.refs_done = k
@@ -438,11 +451,10 @@ class DfiChecker:
     def _check_refresh_drain(self, clock, name):
         if self.t0_low is None:
             return
-        _, _, pending = self._refresh_window(self.refs_done + 1)
+        due, _ = self._refresh_window(self.refs_done + 1)
         cycle = clock // 4
-        # The arbiter may have placed a command in the cycle before the due cycle, so it shows on DFI one cycle later.
-        if name in ("ACT", "PRE") and cycle > pending + 1:
-            self._error(clock, f"{name} while refresh {self.refs_done + 1} is pending (due by cycle {pending})")
+        if name in ("ACT", "PRE") and cycle >= due:
+            self._error(clock, f"{name} while refresh {self.refs_done + 1} is pending (due in cycle {due})")
         if name in ("RD", "WR") and self.prea_pending is not None:
             self._error(clock, f"{name} between PREA and REF")
 
@@ -479,6 +491,7 @@ class DfiChecker:
     def _on_zqcl(self, clock, command):
         self._all_idle(clock, "ZQCL")
         self._precharge_done(clock, "ZQCL")
-        if self.init_phase == "running":
+        # The initialization step has already moved a run without training on to running.
+        if self.init_phase == "running" and clock != self.zqcl_clock:
             self._error(clock, "ZQCL outside initialization")
         self.last_zqcl = clock

@@ -31,8 +31,9 @@ def command(name, bank=0, row=0, col=0, mr=0, value=0, req=None):
 class Stream:
     """Legal initialization followed by a list of commands at chosen clocks"""
 
-    def __init__(self, p, start=10):
+    def __init__(self, p, start=10, train_en=True):
         self.p = p
+        self.train_en = train_en
         self.events = []
         self.commands = []
         self.init_start = start
@@ -48,7 +49,7 @@ class Stream:
         ready = max(self.zqcl + p.tZQinit, self.mrs_clocks[-1][0] + p.tDLLK)
         self.train_start = -(-ready // 4)
         self.train_done = self.train_start + TRAIN_DELAY
-        self.t0 = self.train_done + 1
+        self.t0 = self.train_done + 1 if train_en else self.train_start
         self.base = 4 * (self.t0 + 2)
 
     def build_init(self, mr_order=None, mr_values=None, reset_rise=None, cke_rise=None, mrs_shift=None, zq_shift=0, train_start=None):
@@ -58,9 +59,12 @@ class Stream:
             (self.init_complete, "init_complete", 0),
             (reset_rise if reset_rise is not None else self.reset_rise, "reset_n_rise", 0),
             (cke_rise if cke_rise is not None else self.cke_rise, "cke_rise", 0),
-            (train_start if train_start is not None else self.train_start, "train_start", 0),
-            (self.train_done, "train_done", 0),
         ]
+        if self.train_en:
+            self.events += [
+                (train_start if train_start is not None else self.train_start, "train_start", 0),
+                (self.train_done, "train_done", 0),
+            ]
         order = mr_order or [m for _, m in self.mrs_clocks]
         values = dict(enumerate(p.mr))
         values.update(mr_values or {})
@@ -77,8 +81,12 @@ class Stream:
         self.commands.append((self.base + offset, cmd))
         return self
 
+    def event(self, cycle, name):
+        self.events.append((cycle, name, 0))
+        return self
+
     def run(self, checker=None, part=None, finish=None, ref_limit=None):
-        checker = checker or DfiChecker(self.p, part=part, ref_limit_cyc=ref_limit)
+        checker = checker or DfiChecker(self.p, part=part, train_en=self.train_en, ref_limit_cyc=ref_limit)
         items = [(cycle * 4, 0, name, phase) for cycle, name, phase in self.events]
         items += [(clock, 1, cmd, None) for clock, cmd in self.commands]
         for clock, kind, what, phase in sorted(items, key=lambda item: (item[0], item[1])):
@@ -353,3 +361,65 @@ def test_reconfiguration_sequence():
     expect_fault(run({}), "reconfiguration MRS MR0")
     expect_fault(legal(p).add(0, command("MRS", mr=1, value=p.mr[1])).run(), "starts with PREA")
     expect_fault(legal(p).add(0, command("ZQCL")).run(), "ZQCL outside")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_init_without_training(set_name):
+    p = param_sets.load(set_name)
+    print(f"{set_name}: initialization without training, T0 at the end of the tZQinit and tDLLK waits")
+    checker = Stream(p, train_en=False).build_init().run()
+    expect_clean(checker)
+    assert checker.stats["init_sequences"] == 1
+    assert checker.t0_low == checker.t0_high == Stream(p, train_en=False).t0
+
+    print(f"{set_name}: STATUS.INIT_DONE reported at T0 and one cycle late")
+    stream = Stream(p, train_en=False).build_init()
+    expect_clean(stream.event(stream.t0, "init_done").run())
+    stream = Stream(p, train_en=False).build_init()
+    expect_fault(stream.event(stream.t0 + 1, "init_done").run(), "T0 is cycle")
+
+    print(f"{set_name}: a command in the cycle before T0")
+    stream = Stream(p, train_en=False).build_init()
+    stream.commands.append((4 * stream.t0 - 4, command("ACT", 0, row=1)))
+    expect_fault(stream.run(), "before initialization was done")
+
+    print(f"{set_name}: a second ZQCL after T0")
+    expect_fault(Stream(p, train_en=False).build_init().add(0, command("ZQCL")).run(), "ZQCL outside")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_t0_after_training(set_name):
+    p = param_sets.load(set_name)
+    stream = legal(p)
+    checker = stream.run()
+    assert checker.t0_low == checker.t0_high == stream.train_done + 1
+
+    print(f"{set_name}: STATUS.INIT_DONE reported one cycle after T0")
+    stream = legal(p)
+    expect_fault(stream.event(stream.t0 + 1, "init_done").run(), "T0 is cycle")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+@pytest.mark.parametrize("train_en", [True, False])
+@pytest.mark.parametrize("name", ["PRE", "ACT"])
+def test_row_command_in_due_cycle(set_name, train_en, name):
+    p = param_sets.load(set_name)
+    due = -(-(4 * Stream(p, train_en=train_en).t0 + p.tREFI) // 4)
+
+    def run(clock):
+        stream = Stream(p, train_en=train_en).build_init()
+        stream.commands.append((stream.base, command("ACT", 0, row=1)))
+        if name == "PRE":
+            stream.commands.append((clock, command("PRE", 0)))
+        else:
+            stream.commands.append((clock, command("ACT", 4, row=1)))
+        prea = phase0(max(4 * (due + 2), clock + p.tRAS))
+        stream.commands.append((prea, command("PREA")))
+        stream.commands.append((phase0(prea + p.tRP), command("REF")))
+        return stream.run(finish=due + 100)
+
+    print(f"{set_name}: {name} at the last clock before the due cycle {due}")
+    expect_clean(run(4 * due - 1))
+    print(f"{set_name}: {name} at the first and last clock of the due cycle")
+    expect_fault(run(4 * due), "pending")
+    expect_fault(run(4 * due + 3), "pending")
