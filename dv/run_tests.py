@@ -223,22 +223,38 @@ def simulate(module, build_dir, toplevel, testcase, test_dir):
     )
 
 
+# pytest suites of the environment and the reference model, with their test-name prefixes
+UNIT_SUITES = (
+    ("env", "environment", os.path.join("dv", "env", "tests")),
+    ("model", "model", os.path.join("dv", "model", "tests")),
+)
+
+
 def run_unit_tests(build_dir):
-    xml_path = os.path.join(build_dir, "env_unit.xml")
-    print("running environment unit tests (pytest dv/env/tests)", flush=True)
+    outcomes = []
+    for prefix, title, folder in UNIT_SUITES:
+        outcomes += run_unit_suite(build_dir, prefix, title, folder)
+    return outcomes
+
+
+def run_unit_suite(build_dir, prefix, title, folder):
+    xml_path = os.path.join(build_dir, f"{prefix}_unit.xml")
+    if os.path.exists(xml_path):
+        os.remove(xml_path)
+    print(f"running {title} unit tests (pytest {folder})", flush=True)
     subprocess.run(
-        [sys.executable, "-m", "pytest", "-q", os.path.join(DV_DIR, "env", "tests"), f"--junitxml={xml_path}"],
+        [sys.executable, "-m", "pytest", "-q", os.path.join(ROOT, folder), f"--junitxml={xml_path}"],
         cwd=ROOT, check=False, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
     )
     outcomes = []
     if os.path.exists(xml_path):
         for case in ElementTree.parse(xml_path).getroot().iter("testcase"):
             failed = case.find("failure") is not None or case.find("error") is not None or case.find("skipped") is not None
-            outcomes.append((f"env.{case.get('name')}", "fail" if failed else "pass", ""))
+            outcomes.append((f"{prefix}.{case.get('name')}", "fail" if failed else "pass", ""))
     if not outcomes:
-        outcomes.append(("env", "fail", "pytest produced no results"))
+        outcomes.append((prefix, "fail", "pytest produced no results"))
     passed = sum(1 for _, status, _ in outcomes if status == "pass")
-    print(f"environment unit tests: {passed} of {len(outcomes)} passed", flush=True)
+    print(f"{title} unit tests: {passed} of {len(outcomes)} passed", flush=True)
     return outcomes
 
 
@@ -255,7 +271,7 @@ def main():
     parser.add_argument("--sva-list", default=os.path.join(ROOT, "rtl", "bfy_dmc_sva.f"),
                         help="checker modules bound into the design, compiled when the list exists")
     parser.add_argument("--toplevel", default=TOPLEVEL)
-    parser.add_argument("--no-unit", action="store_true", help="skip the environment unit tests")
+    parser.add_argument("--no-unit", action="store_true", help="skip the environment and model unit tests")
     parser.add_argument("--simulate", default=None, help=argparse.SUPPRESS)
     parser.add_argument("--test-dir", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
