@@ -28,70 +28,85 @@ flow() {
     UNIT="$unit" WORK_HOME="$work" "$@")
 }
 
-# synthesize one unit and time it before placement
-synth_unit() {
+# time one unit at both corners after synthesis or after the final report
+time_unit() {
   local unit=$1
-  echo "== synth: $unit"
-  flow "$unit" synth
-  flow "$unit" run RUN_SCRIPT="$SYN_DIR/synth_timing.tcl" RUN_LOG_NAME_STEM=synth_timing
-  local summary="$BUILD_DIR/$unit/reports/asap7/$unit/base/synth_timing_summary.txt"
+  local stage=$2
+  local summary="$BUILD_DIR/$unit/reports/asap7/$unit/base/${stage}_timing_summary.txt"
+  rm -f "$summary"
+  TIMING_STAGE=$stage flow "$unit" run RUN_SCRIPT="$SYN_DIR/timing.tcl" \
+    RUN_LOG_NAME_STEM="${stage}_timing" || return 1
   if [[ ! -s "$summary" ]]; then
-    echo "run_flow: no timing summary for $unit" >&2
+    echo "run_flow: no $stage timing summary for $unit" >&2
     return 1
   fi
   cat "$summary"
 }
 
-# read one metric from the final report, failing when it is missing
-metric() {
+# fail on a negative slack or a missing line in a timing summary
+check_summary() {
+  local summary=$1
+  awk 'NR == 1 { next }
+       NF != 5 { bad = 1; next }
+       $3 == "unrouted_nets" { if ($4 != 0) bad = 1; next }
+       $4 !~ /^-?[0-9.]+$/ || $4 < 0 { bad = 1 }
+       END { if (NR < 5) bad = 1; exit bad }' "$summary"
+}
+
+# read the router's DRC count, failing when it is missing
+route_drc() {
   local json=$1
-  local key=$2
-  python3 - "$json" "$key" <<'EOF'
+  python3 - "$json" <<'EOF_PY'
 import json
 import sys
 
+key = "detailedroute__route__drc_errors"
 with open(sys.argv[1]) as handle:
     data = json.load(handle)
-if sys.argv[2] not in data:
-    sys.exit(f"run_flow: {sys.argv[2]} missing from {sys.argv[1]}")
-print(data[sys.argv[2]])
-EOF
+if key not in data:
+    sys.exit(f"run_flow: {key} missing from {sys.argv[1]}")
+print(data[key])
+EOF_PY
+}
+
+# synthesize one unit and time it before placement
+synth_unit() {
+  local unit=$1
+  echo "== synth: $unit"
+  flow "$unit" synth || return 1
+  time_unit "$unit" synth || return 1
+  check_summary "$BUILD_DIR/$unit/reports/asap7/$unit/base/synth_timing_summary.txt"
 }
 
 # lay out one unit and check routing, DRC and slack at both corners
 pnr_unit() {
   local unit=$1
   echo "== pnr: $unit"
-  flow "$unit" finish
-  local logs="$BUILD_DIR/$unit/logs/asap7/$unit/base"
-  local failed=0
+  flow "$unit" synth || return 1
+  time_unit "$unit" synth || return 1
+  flow "$unit" finish || return 1
   local drc
-  drc=$(metric "$logs/5_3_route.json" detailedroute__route__drc_errors)
+  drc=$(route_drc "$BUILD_DIR/$unit/logs/asap7/$unit/base/5_2_route.json") || return 1
   echo "pnr: $unit router DRC violations $drc"
-  [[ "$drc" == 0 ]] || failed=1
-  for corner in WC BC; do
-    for check in setup hold; do
-      local slack
-      slack=$(metric "$logs/6_report.json" "finish__timing__${check}__ws__corner:$corner")
-      echo "pnr: $unit $corner worst $check slack $slack ps"
-      if python3 -c "import sys; sys.exit(0 if float('$slack') < 0 else 1)"; then
-        failed=1
-      fi
-    done
-  done
-  return $failed
+  time_unit "$unit" final || return 1
+  [[ "$drc" == 0 ]] &&
+    check_summary "$BUILD_DIR/$unit/reports/asap7/$unit/base/final_timing_summary.txt"
 }
 
 case "$mode" in
   synth)
     unit=${1:-bfy_dmc_top}
-    synth_unit "$unit"
-    summary="$BUILD_DIR/$unit/reports/asap7/$unit/base/synth_timing_summary.txt"
-    if awk 'NR > 1 && $4 < 0 { bad = 1 } END { exit !bad }' "$summary"; then
-      echo "== synth: $unit has negative slack, see synth_timing.rpt"
+    if ! synth_unit "$unit"; then
+      echo "== synth: $unit has negative slack or an incomplete report"
       exit 1
     fi
     echo "== synth: $unit met timing before placement"
+    ;;
+  place)
+    unit=${1:-bfy_sched}
+    echo "== place: $unit"
+    flow "$unit" place
+    time_unit "$unit" place
     ;;
   pnr)
     units=${*:-$PNR_UNITS}
@@ -106,7 +121,7 @@ case "$mode" in
     echo "== pnr: every unit routed with no DRC violation and no negative slack"
     ;;
   *)
-    echo "usage: $0 synth [unit] | pnr [unit ...]" >&2
+    echo "usage: $0 synth [unit] | place [unit] | pnr [unit ...]" >&2
     exit 2
     ;;
 esac
