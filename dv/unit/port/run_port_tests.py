@@ -51,6 +51,16 @@ TESTS = {
     "test_read_error_lines": 20,
     "test_copy_engine_drain": 21,
     "test_reset_mid_traffic": 22,
+    "test_window_reopens_on_tie": 31,
+    "test_window_reopens_after_write_ready": 32,
+    "test_window_reopens_before_write_ready": 33,
+}
+
+# tests kept outside test_port.py: test name -> module
+TEST_MODULES = {
+    "test_window_reopens_on_tie": "test_port_tie",
+    "test_window_reopens_after_write_ready": "test_port_tie",
+    "test_window_reopens_before_write_ready": "test_port_tie",
 }
 
 
@@ -79,7 +89,7 @@ def run_one(runner, name, seed):
     try:
         runner.test(
             hdl_toplevel="tb_bfy_axi_port",
-            test_module="test_port",
+            test_module=TEST_MODULES.get(name, "test_port"),
             testcase=name,
             test_dir=HERE,
             build_dir=BUILD,
