@@ -643,7 +643,8 @@ From the due cycle on, the refresh is pending and the engine drains.
   command again from the idle state.
 
 A refresh that falls due while another is pending is served next, with its
-own delay, and at most one is held this way. This never happens while
+own delay, and at most one is held this way. Its PREA also waits until
+``tRFC`` after the previous REF. This never happens while
 ``tREFI`` / 4 cycles is longer than a whole refresh, which every bound
 assumes.
 
