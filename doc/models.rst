@@ -304,6 +304,23 @@ leaves them open or states them only for the product.
 * The pipeline model orders a slot that entered in an earlier cycle ahead of
   every slot that enters now, whatever the phases.
 
-Each counterexample above is to become a directed case in the scheduler unit
+Each counterexample is covered by a directed case in the scheduler unit
 tests, with the stimulus of its trace and the behaviour that the
-specification requires. None of them is in ``dv/unit/sched`` yet.
+specification requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Scheduler test
+   * - ``late_notice``
+     - ``test_acts_entering_for_due_cycle``
+   * - ``held_refresh_skips_rfc``
+     - ``test_queued_refresh_waits_rfc`` (a known issue, see the known-issues
+       list)
+   * - ``drain_waits_for_every_hit``
+     - ``test_row_hit_stream_across_refresh``
+   * - ``last_wr_only``
+     - ``test_wtr_l_across_other_group_write``
+   * - ``ignore_enter_phase``
+     - ``test_pre_at_entry_phase``

@@ -32,6 +32,11 @@ TESTS = [
     "test_no_row_command_from_due_cycle",
     "test_due_meets_entry",
     "test_back_to_back_write_staging",
+    "test_acts_entering_for_due_cycle",
+    "test_queued_refresh_waits_rfc",
+    "test_row_hit_stream_across_refresh",
+    "test_wtr_l_across_other_group_write",
+    "test_pre_at_entry_phase",
 ]
 
 def sources():

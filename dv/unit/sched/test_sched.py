@@ -496,3 +496,177 @@ async def test_back_to_back_write_staging(dut):
     expect_equal(env, "second line staged", second.staged, w + 1)
     expect_equal(env, "second WR", second.cas_clock, 4 * (w + 3))
     env.finish()
+
+
+@cocotb.test()
+async def test_acts_entering_for_due_cycle(dut):
+    """Two ACTs to idle banks enter in D - 1 with entry clocks in D and wait for the REF."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=22, watchdog=4000)
+    await env.start()
+    await env.initialize()
+
+    due = env.due_cycle(1)
+    if env.cycle > due - 10:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+
+    # Both accesses start in D - 2, so both ACTs enter in D - 1, when the early
+    # due notice withdraws them, and neither reaches DFI in the due cycle.
+    first = env.add(Access(0, False, 0, 0x120, 1, not_before=due - 2))
+    second = env.add(Access(1, False, 4, 0x124, 2, not_before=due - 2))
+    await env.wait_idle(extra=20)
+
+    p = params
+    expect_equal(env, "start of requestor 0", first.start, due - 2)
+    expect_equal(env, "start of requestor 1", second.start, due - 2)
+    placement = check_refresh_placement(env, due)
+    if placement is not None:
+        prea_cycle, ref = placement
+        expect_equal(env, "PREA cycle", prea_cycle, due + 2)
+        entry = max(4 * (ref // 4 + 2), ref + p.tRFC)
+        expect_equal(env, "ACTs of requestor 0", clocks_of(env, 0, "ACT"), [entry])
+        expect_equal(env, "ACTs of requestor 1", clocks_of(env, 1, "ACT"), [entry + p.tRRD_S])
+    env.finish()
+
+
+@cocotb.test()
+async def test_queued_refresh_waits_rfc(dut):
+    """With tREFI short, refresh 2 falls due between PREA and REF of refresh 1 and its PREA waits tRFC."""
+    # tRP of 40 holds each REF 10 cycles after its PREA, and tREFI of 36 puts
+    # the second due 9 cycles after the first, inside that wait. The backlog
+    # grows by 3 cycles a refresh, so no second refresh is held before the
+    # fourth falls due, after this test ends.
+    params = load_params(SHORT).copy(tREFI=36, tRP=40, tRFC=8)
+    env = SchedEnv(dut, params, seed=23, watchdog=4000)
+
+    # Every refresh is late by design here, so the due-to-REF delay is checked
+    # against the REF_LIMIT reset value instead of tREFI / 4.
+    env.checker.ref_limit_cyc = 0xFFFF
+    await env.start()
+    await env.initialize()
+
+    p = params
+    first_due = env.due_cycle(1)
+    second_due = env.due_cycle(2)
+    while len(env.refs) < 2 and env.cycle < first_due + 40:
+        await env.next_cycle()
+    await env.wait_cycles(4)
+
+    prea = [4 * cycle + phase for cycle, phase, command in env.commands if command["cmd"] == "PREA"]
+    env.log.info(f"sched: due cycles {first_due} and {second_due}, PREA clocks {prea}, REF clocks {env.refs}")
+    if len(prea) < 2 or len(env.refs) < 2:
+        env.errors.append(f"expected two refreshes, PREA clocks {prea}, REF clocks {env.refs}")
+    else:
+        first_ref = env.refs[0]
+        expect_equal(env, "first PREA", prea[0], 4 * (first_due + 2))
+        expect_equal(env, "first REF", first_ref, 4 * (first_due + 2) + 4 * -(-p.tRP // 4))
+        if not prea[0] < 4 * second_due <= first_ref - 4:
+            env.errors.append(f"second due cycle {second_due} not between the first PREA {prea[0]} "
+                              f"and the first REF {first_ref}")
+        if prea[1] < first_ref + p.tRFC or prea[1] < 4 * (second_due + 2):
+            env.errors.append(f"second PREA at {prea[1]}, before the first REF + tRFC {first_ref + p.tRFC} "
+                              f"or its due cycle + 2 ({second_due + 2})")
+        second_prea = max(4 * (second_due + 2), 4 * -(-(first_ref + p.tRFC) // 4))
+        expect_equal(env, "second PREA", prea[1], second_prea)
+        expect_equal(env, "second REF", env.refs[1], second_prea + 4 * -(-p.tRP // 4))
+        inside = [(cycle, phase, command["cmd"]) for cycle, phase, command in env.commands
+                  if first_ref < 4 * cycle + phase < first_ref + p.tRFC]
+        expect_equal(env, "commands within tRFC of the first REF", inside, [])
+    env.finish()
+
+
+@cocotb.test()
+async def test_row_hit_stream_across_refresh(dut):
+    """A stream of row-hit reads meets a refresh: only pre-due reads drain, later ones reopen the row."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=24, watchdog=4000)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x130)])
+
+    due = env.due_cycle(1)
+    if env.cycle > due - 20:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+
+    # Each read starts in the cycle of the previous RD, so the stream has a read
+    # in flight whenever the refresh falls due.
+    reads = [env.add(Access(0, False, 0, 0x130, index, not_before=due - 12)) for index in range(12)]
+    await env.wait_idle(extra=20)
+
+    p = params
+    placement = check_refresh_placement(env, due)
+    if placement is not None:
+        prea_cycle, ref = placement
+        drained = [access for access in reads if 4 * due <= access.cas_clock < ref]
+        env.log.info(f"sched: reads on DFI from the due cycle to the REF: {drained}")
+        late = [access for access in drained if access.start >= due]
+        expect_equal(env, "reads on DFI before the REF that started from the due cycle on", late, [])
+        after = [access for access in reads if access.start >= due]
+        if not after:
+            env.errors.append("no read of the stream started from the due cycle on")
+        else:
+            acts = [clock for clock in clocks_of(env, 0, "ACT") if clock > ref]
+            expect_equal(env, "ACTs after the REF", acts, [ref + p.tRFC])
+            for access in after:
+                if 4 * access.start < ref + p.tRFC and access.klass & 1 != 1:
+                    env.errors.append(f"access {access} started while the refresh was pending, not closed")
+                if not acts or access.cas_clock < acts[0] + p.tRCD:
+                    env.errors.append(f"access {access} read before its row was opened again after REF {ref}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_wtr_l_across_other_group_write(dut):
+    """A WR to the other group between a WR and a RD of one group does not hide tWTR_L."""
+    params = load_params(JEDEC)
+    env = SchedEnv(dut, params, seed=25)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x140), (1, 4, 0x141), (4, 2, 0x142)])
+
+    # Equal entry clocks order the three by requestor index: WR to group 0, WR to
+    # group 1 one cycle later, then the RD to group 0.
+    s = env.cycle + 4
+    write = env.add(Access(0, True, 0, 0x140, 1, not_before=s))
+    other = env.add(Access(1, True, 4, 0x141, 2, not_before=s))
+    read = env.add(Access(4, False, 2, 0x142, 3, not_before=s))
+    await env.wait_idle()
+
+    p = params
+    w = 4 * (s + 2)
+    read_clock = max(w + p.CWL + 4 + p.tWTR_L, w + 4 + p.CWL + 4 + p.tWTR_S, w + p.tCCD_L, w + 4 + p.tCCD_S)
+    expect_equal(env, "WR of requestor 0 to group 0", write.cas_clock, w)
+    expect_equal(env, "WR of requestor 1 to group 1", other.cas_clock, w + 4)
+    expect_equal(env, "RD of requestor 4 to group 0 after tWTR_L", read.cas_clock, read_clock)
+    if read.cas_clock is not None and read.cas_clock < w + p.CWL + 4 + p.tWTR_L:
+        env.errors.append(f"RD at {read.cas_clock} inside tWTR_L of the WR at {w}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_pre_at_entry_phase(dut):
+    """A PRE whose entry clock is phase 2 of its cycle issues at that phase, not earlier."""
+    params = load_params(SHORT)
+    env = SchedEnv(dut, params, seed=26)
+    await env.start()
+    await env.initialize()
+    await open_rows(env, [(0, 0, 0x150), (1, 4, 0x151)])
+
+    # The RD of requestor 1 holds the WR of requestor 0 to phase 3 by tRTW. Write
+    # recovery then puts the PRE of the next access, a row miss, at phase 2.
+    s = env.cycle + 4
+    read = env.add(Access(1, False, 4, 0x151, 1, not_before=s))
+    write = env.add(Access(0, True, 0, 0x150, 2, not_before=s + 1))
+    miss = env.add(Access(0, False, 0, 0x152, 3, not_before=s + 1))
+    await env.wait_idle()
+
+    p = params
+    read_clock = 4 * (s + 2)
+    write_clock = max(4 * (s + 3), read_clock + p.tRTW, read_clock + p.tCCD_S)
+    pre_clock = max(4 * (write_clock // 4 + 2), write_clock + p.CWL + 4 + p.tWR)
+    expect_equal(env, "RD of requestor 1", read.cas_clock, read_clock)
+    expect_equal(env, "WR of requestor 0", write.cas_clock, write_clock)
+    expect_equal(env, "phases of the WR and the PRE", (write_clock % 4, pre_clock % 4), (3, 2))
+    expect_equal(env, "PRE of requestor 0", clocks_of(env, 0, "PRE"), [pre_clock])
+    expect_equal(env, "start of the row miss", miss.start, write_clock // 4)
+    env.finish()
