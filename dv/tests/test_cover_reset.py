@@ -1,15 +1,17 @@
-"""APB reset during the access phase of a register write"""
+"""APB reset in the access phase of a write, and read data that outlives a short core reset"""
 
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
-from tb_common import TrafficPort, setup
+from tb_common import CommandLog, TrafficPort, bound_table, run_traffic, setup, wait_until
 
 CLOSED_READ = 1
 DELAYS = range(6)
 BOUND_STEP = 0x155
+SHORT_RESET_CYCLES = 2
+WATCH_CYCLES = 100
 
 
 def signals(dut):
@@ -60,4 +62,45 @@ async def test_apb_reset_in_access_phase(dut):
     for port in traffic:
         await port.join()
     assert not problems, "\n".join(problems)
+    await env.final_checks()
+
+
+@cocotb.test()
+async def test_read_data_after_short_core_reset(dut):
+    """A two-cycle core reset right after a RD: its data returns before initialization and is ignored."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    log = CommandLog(env)
+    traffic = [TrafficPort(env, port, random.Random(320 + port), 200, hit_rate=0.9, write_rate=0.0).start()
+               for port in range(8)]
+    await ClockCycles(dut.clk, 300)
+    count = len(log.of("RD"))
+    await wait_until(env, lambda: len(log.of("RD")) > count, 500, "a RD on DFI")
+
+    env.log.info("core reset for %d cycles right after the RD at clock %d", SHORT_RESET_CYCLES, log.of("RD")[-1][0])
+    for port in traffic:
+        port.cancel()
+    dut.rst_n.value = 0
+    env.in_reset = True
+    await ClockCycles(dut.clk, SHORT_RESET_CYCLES)
+    for sb in env.sb:
+        sb.reset()
+    env.adopt_dram_contents()
+    dut.rst_n.value = 1
+    env.in_reset = False
+
+    env.log.info("watching read data and R channels before initialization")
+    valid_clocks = 0
+    r_beats = []
+    for _ in range(WATCH_CYCLES):
+        await FallingEdge(dut.clk)
+        valid_clocks += bin(int(dut.dfi_rddata_valid.value)).count("1")
+        r_beats += [port for port in range(8) if int(getattr(dut, f"axi{port}_rvalid").value)]
+    env.log.info("%d read data clocks after the release, R valid on ports %s", valid_clocks, sorted(set(r_beats)))
+    assert valid_clocks, "no read data came back after the reset, so the case was not reached"
+    assert not r_beats, f"R beats on ports {sorted(set(r_beats))} before initialization"
+
+    await env.bring_up(bounds=bound_table(env.params))
+    err = await env.read_reg("ERR")
+    assert err == 0, f"ERR reads 0x{err:x} after read data that arrived before initialization"
+    await run_traffic(env, range(8), 10, seed=321, limit_cycles=40_000)
     await env.final_checks()

@@ -101,7 +101,7 @@ module bfy_dmc_cover
   assign core_off = !rst_n || !armed_q;
   assign apb_off = !presetn || !apb_armed_q;
 
-  // Timing shadow, from accepted APB writes
+  // shadow the timing registers from accepted APB writes
 
   typedef struct packed {
     logic [T_SHORT_W-1:0] cwl;
@@ -147,7 +147,8 @@ module bfy_dmc_cover
       (apb_paddr < REG_DFI_BASE);
   assign wdata_short = apb_pwdata[T_SHORT_W-1:0];
 
-  // Follow the core reset, because it returns the configuration to its reset values.
+  // Reset with the core, because a core reset returns the configuration to its
+  // reset values.
   always_ff @(posedge pclk or negedge rst_n) begin
     if (!rst_n) begin
       timing_q <= SHADOW_RESET;
@@ -174,7 +175,7 @@ module bfy_dmc_cover
     end
   end
 
-  // Issue bus decode
+  // decode the issue bus
 
   logic [CYCLE_W-1:0] cycle_q;
   logic [CMD_COUNT_W-1:0] cmd_count;
@@ -237,7 +238,7 @@ module bfy_dmc_cover
     zqcl_now = sched_issue[0].valid && (sched_issue[0].cmd == CMD_ZQCL);
   end
 
-  // Command spacing
+  // keep the last ACTs, column command and REF
 
   clock_t act_clock;
   clock_t col_clock;
@@ -311,7 +312,7 @@ module bfy_dmc_cover
     end
   end
 
-  // Refresh schedule, from T0 at the end of training
+  // follow the refresh schedule from T0
 
   logic running_q;
   logic init_seen_q;
@@ -386,7 +387,7 @@ module bfy_dmc_cover
     end
   end
 
-  // DFI data
+  // keep the DFI data history
 
   logic [NUM_PHASE-1:0] rd_valid_q;
   logic [NUM_PHASE-1:0] wr_en_q;
@@ -417,7 +418,7 @@ module bfy_dmc_cover
     end
   end
 
-  // AXI bookkeeping
+  // count outstanding bursts and stalled responses
 
   logic [NUM_REQ-1:0] ar_hs;
   logic [NUM_REQ-1:0] aw_hs;
@@ -477,8 +478,6 @@ module bfy_dmc_cover
     end
   end
 
-  // Resets
-
   // Sample the traffic and the APB state without a reset, so the first edge
   // inside a reset still sees what ran before it.
   always_ff @(posedge clk) begin
@@ -520,7 +519,7 @@ module bfy_dmc_cover
     end
   end
 
-  // Command kinds per phase
+  // cover each command kind at each phase
 
   // Write one statement per phase, because the simulator merges the covers of
   // a generate loop into a single point.
@@ -549,7 +548,7 @@ module bfy_dmc_cover
   c_mrs : cover property (@(posedge clk) disable iff (core_off) mrs_now);
   c_zqcl : cover property (@(posedge clk) disable iff (core_off) zqcl_now);
 
-  // Rank timing at its limit
+  // cover rank timing at its limit
 
   c_act_rrd_s :
   cover property (@(posedge clk) disable iff (core_off)
@@ -599,7 +598,7 @@ module bfy_dmc_cover
   cover property (@(posedge clk) disable iff (core_off)
       act_now && ref_open_q && (rfc_gap == CLOCK_W'(timing_q.t_rfc)));
 
-  // Arbiter and refresh
+  // cover arbiter and refresh cases
 
   c_three_cmds :
   cover property (@(posedge clk) disable iff (core_off) cmd_count == 3'd3);
@@ -616,7 +615,7 @@ module bfy_dmc_cover
   c_reinit :
   cover property (@(posedge clk) disable iff (core_off) zqcl_now && init_seen_q);
 
-  // DFI data
+  // cover DFI data cases
 
   c_rd_straddle :
   cover property (@(posedge clk) disable iff (core_off)
@@ -637,7 +636,7 @@ module bfy_dmc_cover
   c_rd_before_init :
   cover property (@(posedge clk) disable iff (core_off) !running_q && |dfi_rddata_valid);
 
-  // AXI bursts, sizes and responses
+  // classify accepted bursts and responses
 
   localparam int unsigned NUM_BURST_TYPES = 1 << AXI_BURST_W;
   localparam int unsigned NUM_SIZES = $clog2(AXI_STRB_W) + 2;
@@ -763,7 +762,7 @@ module bfy_dmc_cover
   c_rready_low_1000 : cover property (@(posedge clk) disable iff (core_off) |r_stall_long);
   c_bready_low_1000 : cover property (@(posedge clk) disable iff (core_off) |b_stall_long);
 
-  // Resets
+  // cover resets
 
   c_core_reset_busy :
   cover property (@(posedge clk) !rst_n && traffic_before_reset_q);
@@ -782,7 +781,7 @@ module bfy_dmc_cover
   cover property (@(posedge pclk) disable iff (apb_off)
       !rst_n && apb_psel && apb_penable && apb_pready && apb_pslverr);
 
-  // Registers and interrupt
+  // cover register writes and the interrupt
 
   logic apb_done;
   logic apb_part_access;
