@@ -179,7 +179,9 @@ module bfy_cmd_gen
   // count held accesses, ready only below the limit
   assign held_q = HELD_W'(cur_valid_q) + wait_count;
   assign held_d = held_q + HELD_W'(acc_take) - HELD_W'(finish);
-  assign ready_d = (held_d != HELD_MAX);
+  // Keep the place of an access whose RD or WR is on DFI this cycle for one
+  // more cycle, so that the port's window frees two cycles after the command.
+  assign ready_d = finish ? (held_d < HELD_MAX - 1'b1) : (held_d != HELD_MAX);
 
   // An access that starts while a refresh is pending waits for that refresh. The
   // flag clears when the pending period ends, and a refresh queued behind

@@ -401,9 +401,12 @@ class SchedEnv:
             elif expect_start is not None:
                 self.errors.append(f"cycle {cycle}: requestor {req} access {expect_start} did not start")
 
-        # held count after this cycle sets next cycle's ready
+        # held count after this cycle sets next cycle's ready, and an access whose
+        # RD or WR is on DFI this cycle keeps its place one cycle more (the port
+        # window frees two cycles after the command)
         for req in range(NUM_REQ):
-            self.ready_expect[req] = len(self.held[req]) < 3
+            finished = int(self.last_cas_cycle[req] == cycle)
+            self.ready_expect[req] = len(self.held[req]) + finished < 3
 
         self._compare_model(cycle, dfi, entered)
 
