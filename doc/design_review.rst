@@ -1,0 +1,202 @@
+Design review
+=============
+
+The plan was reviewed before design work began by reviewers who had only the
+requirements and the plan. Each fault below was shown with a concrete case
+and fixed in the plan before the RTL was written. A second review of the
+plan added the cases S1 to S5, and cases found later while the units were
+built and tested are listed as F1 onwards. Every fix is in the interface
+specification, which the RTL and the reference model follow.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A command entered the global FIFO as soon as its requestor's previous
+       command issued. Requestor B's WR, still 21 clocks from tRCD, won a tie
+       against requestor A's row-hit RD, which then waited 53 clocks instead
+       of 8.
+     - High
+     - A command enters the FIFO, and takes its age, only at the clock its
+       own bank allows. The slot may be written early.
+     - ``dv/unit/sched`` test_r1_row_hit_not_blocked, ``dv/tests``
+       test_r1_two_requestors and test_model_r1_two_requestors
+   * - R2
+     - A refresh fell due while requestor A streamed row hits. A's next
+       access started as open, lost its row to PREA and needed an ACT behind
+       the other requestors, about 64 clocks over an open bound. Row hits
+       that kept starting also kept the drain going.
+     - High
+     - The drain waits only for accesses that started before the due cycle,
+       and an access that starts inside the refresh window is classed
+       closed.
+     - ``dv/unit/refresh`` test_drain_waits_for_pre_flags, ``dv/tests``
+       test_row_hit_streams_across_refresh, the Murphi drain model
+   * - R3
+     - A write took its place in the stream at AW. A copy engine that feeds
+       W from a read issued after the AW hung its own port.
+     - High
+     - A write line enters the stream when its data is complete. The
+       specification states the same-address outcome.
+     - ``dv/unit/port`` test_copy_engine_drain, ``dv/tests``
+       test_copy_engine_with_drain
+   * - R4
+     - Write data was driven tphy_wrlat after the WR, ignoring tphy_wrdata.
+     - High
+     - ``dfi_wrdata_en`` follows the WR by tphy_wrlat and the data follows
+       it by tphy_wrdata.
+     - ``dv/unit/datapath`` write path tests at tphy_wrdata 0 and 2, every
+       top-level test on the CL 22 parameter set (tphy_wrdata nonzero)
+   * - R5
+     - Read data was matched to reads by order alone, so one dropped burst
+       shifted later data onto other reads with OKAY.
+     - High
+     - See S4, which replaced the deadline with an exact expected clock.
+     - ``dv/unit/datapath`` dropped and delayed burst tests, ``dv/tests``
+       test_dropped_read_burst, test_delayed_read_burst,
+       test_core_reset_under_traffic
+   * - R6
+     - The monitor checked latency only at completion, so a hung access was
+       never counted.
+     - High
+     - The monitor compares the age of each requestor's oldest unfinished
+       read and write with its bound every cycle.
+     - ``dv/unit/datapath`` hung-access monitor test, ``dv/tests``
+       test_monitor_counts_violation_in_flight
+   * - R7
+     - Software changed MR0 and CL while drained, and no MRS reached the
+       DRAM.
+     - Medium
+     - A mode register, CL or CWL write while drained makes the engine issue
+       PREA and the MRS sequence before the drain is released.
+     - ``dv/unit/refresh`` test_reseq_mrs, ``dv/tests``
+       test_cl_change_while_drained
+   * - R8
+     - Init start was accepted under traffic.
+     - Medium
+     - Init start is accepted only before the first initialization or while
+       drained, and marks every bank idle.
+     - ``dv/unit/apb`` test_init_start, ``dv/tests``
+       test_init_start_under_traffic and test_reinit_while_drained
+   * - R9
+     - Four phase-by-phase searches in series came to 3.2 to 3.5 ns.
+     - High
+     - Three candidates placed by a fixed table over their legal-phase
+       vectors and relative ages, at most one PRE per cycle.
+     - ``make synth`` timing of the scheduler (doc/implementation.rst)
+   * - R10
+     - A port's write buffer with strobes was 4,608 bits, over the macro
+       threshold, and no ASAP7 macro has a write mask.
+     - Medium
+     - Data (4,096 bits) and strobes (512 bits) are separate flop arrays
+       with byte enables.
+     - ``make elab`` and ``make synth`` (no macro in a port)
+   * - R11
+     - Power-up waits at their reset values took about 257,000 cycles per
+       initialization in CI.
+     - Medium
+     - CI tests program short waits. One test outside CI runs the reset
+       values.
+     - CI run time, ``dv/tests`` test_power_up_reset_values (outside CI)
+   * - R12
+     - The layout plan left about 21,000 cells never laid out.
+     - Medium
+     - Every unit is laid out from one configuration and SDC.
+     - ``make pnr`` (doc/implementation.rst)
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A refresh fell due while requestor 0 waited tRCD for its RD, and
+       requestor 1's row-hit RD from an access that started after the due
+       cycle entered the FIFO. Requestor 0's RD could not pass the older
+       RD, the drain waited for requestor 0, and PREA never issued.
+     - High
+     - From the due cycle until the REF, only the RD or WR of an access
+       that started before the due cycle enters the FIFO, and a PRE or ACT
+       already there is withdrawn. After the refresh every generator
+       chooses again from the idle bank.
+     - ``dv/tests`` test_drain_row_hit_after_due, ``dv/unit/sched``
+       test_no_row_command_from_due_cycle and test_due_meets_entry, the
+       Murphi drain model
+   * - S2
+     - Replaying the mode registers reset the DRAM DLL, and reads resumed
+       before it locked.
+     - Medium
+     - A replay clears MR0's DLL reset bit. Initialization waits tDLLK after
+       the MR0 write, and the DFI checker checks tDLLK before the first RD.
+     - ``dv/unit/refresh`` test_reseq_mrs and test_init_training_dllk, the
+       DFI checker on every top-level test
+   * - S3
+     - PHY training needs a DRAM that is out of reset with its mode
+       registers loaded, but the plan ran the init handshake first.
+     - High
+     - The first handshake only says that the PHY is ready. Training runs
+       after ZQCL through its own handshake, with the ports closed, and the
+       trained MR6 is kept.
+     - ``dv/unit/refresh`` test_init_training_dllk and
+       test_reseq_mrs_training, ``dv/unit/sched`` test_init_and_reseq
+   * - S4
+     - With a PHY faster than the read deadline, one missing burst gave
+       later requestors' data to the wrong reads with OKAY.
+     - High
+     - The controller takes tphy_rdlat as the exact trained delay. Each RD
+       accepts data only at its own expected clocks. Missing data gives
+       SLVERR, and data at any other clock is dropped and flagged.
+     - ``dv/unit/datapath`` dropped and delayed burst tests, ``dv/tests``
+       test_dropped_read_burst and test_delayed_read_burst
+   * - S5
+     - A drain stopped AR on a port whose accepted write needed data from a
+       read not yet accepted, so the drain never completed.
+     - Medium
+     - During a drain, AR stays open on a port that holds an accepted write
+       with incomplete W data.
+     - ``dv/unit/port`` test_copy_engine_drain, ``dv/tests``
+       test_copy_engine_with_drain
+
+Found during design and test
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The generators learned of a refresh in the due cycle, so a PRE placed
+       in the cycle before it reached DFI in the due cycle (PRE at clock
+       2756, due cycle 689, short parameter set).
+     - Medium
+     - The refresh engine gives the generators the due one cycle early.
+     - ``dv/unit/sched`` test_row_command_in_due_cycle and
+       test_no_row_command_from_due_cycle
+   * - F2
+     - ``STATUS.DRAINED`` could be set while an initialization ran under a
+       drain, so a second ``INIT_START`` or a drain-only write could land in
+       the middle of it.
+     - Medium
+     - ``STATUS.DRAINED`` also requires that no initialization runs.
+     - ``dv/unit/apb`` test_init_start

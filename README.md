@@ -1,0 +1,88 @@
+# Butterfly-DMC
+
+Butterfly-DMC is a predictable DDR4 memory controller. It serves eight AXI4
+requestors on one 64-bit DDR4-2933 rank through a DFI 1:4 interface, gives
+every requestor private banks with an open-row policy, and checks every
+access against a worst-case latency bound that software programs per
+requestor and class.
+
+```
+ axi0..axi7 ─► bfy_axi_port ─► bfy_addr_map ─┐ line accesses
+   (x8)          ▲     ▲                      ▼
+                 │     │        ┌──────────── bfy_sched ────────────┐
+                 │     │        │ bfy_cmd_gen x8 ─► bfy_arbiter ─────┼─► DFI command
+                 │     │        │ bfy_bank_timer x16, bfy_rank_timer │
+                 │     │        │ bfy_refresh (init, refresh, MRS)   │
+                 │     │        └───────────────┬────────────────────┘
+                 │     │                        │ issue bus
+                 │     └── bfy_rdata_path ◄─────┼──── dfi_rddata
+                 └──────── bfy_wdata_path ◄─────┼───► dfi_wrdata
+                                                ▼
+                                          bfy_lat_mon ─► irq
+ apb ─► bfy_apb_bridge ══ CDC ══► bfy_regs ─► configuration
+```
+
+## Features
+
+- Eight AXI4 slave ports with 128-bit data, 8 reads and 8 writes outstanding
+  each, INCR and WRAP bursts, narrow and unaligned transfers, split into
+  64-byte BL8 accesses, with a read-return buffer per port.
+- Private bank partitioning through a checked partition table, and an
+  open-row policy per requestor.
+- A global FIFO arbiter that places at most one ACT, one RD or WR and one
+  PRE per controller cycle, each in the DFI phase at which it first becomes
+  legal, with same-type age order.
+- Programmable timing trackers for every DDR4 constraint the analysis uses,
+  including bank groups and tFAW.
+- DDR4 power-up, mode-register and training handshake sequence, all-bank
+  refresh with a bounded drain, and mode-register replay after
+  reconfiguration.
+- A latency monitor with 32 programmable bounds, in-flight violation
+  detection, maxima, counters and an interrupt.
+- An APB4 register port in its own clock domain, with a C register header
+  in `sw/include/bfy_dmc_regs.h`.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | Ports, registers and behaviour, enough to verify from |
+| `doc/architecture.rst` | Microarchitecture and unit boundaries |
+| `doc/design_review.rst` | Review cases, fixes and the tests that cover them |
+| `doc/models.rst` | Murphi models of the FIFO protocol and the arbitration pipeline |
+| `doc/formal.rst` | SymbiYosys proofs |
+| `doc/test_plan.rst` | Verification plan and cover points |
+| `doc/implementation.rst` | Synthesis and layout results |
+| `dv/known_issues.txt` | Known issues: failing tests, missed targets, missing features |
+
+## Build and test
+
+The test command, which CI runs after installing its packages, is
+
+```
+make lint elab test
+```
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint/` |
+| `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
+| `make test` | Unit testbenches and the top-level cocotb suite on Verilator |
+| `make coverage` | Line and branch coverage and the test plan's cover points |
+| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make model` | Murphi models (outside CI) |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and the
+packages in `dv/requirements.txt`. `.ci/run` installs the Python packages and
+checks the tools.
+
+## Measured results
+
+Each figure names the target that measured it. A figure that has not been
+measured is marked as such.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_utilization`) |
