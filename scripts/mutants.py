@@ -5,6 +5,8 @@ draw: pick lines of a unit's RTL with shuf (fixed random source) and give
 each the first fault of the operator list that applies to it. New rows are
 appended; existing rows are never changed.
 run: apply each row to a copy of the tree and run its catching test there.
+A row whose test is an .eqy file is proved equivalent instead, once the
+same proof has refuted the control fault listed for it.
 """
 
 import argparse
@@ -19,7 +21,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+CONTROLS = ROOT / "dv/mutants/equiv/controls.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+EQY_DONE = re.compile(r"DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)\b")
 
 # operators tried in this order, first match on the line wins
 OPERATORS = [
@@ -69,10 +73,10 @@ def mutate(text: str):
     return None
 
 
-def read_table() -> list[dict]:
-    if not TABLE.exists():
+def read_table(path: Path = TABLE) -> list[dict]:
+    if not path.exists():
         return []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
@@ -114,28 +118,91 @@ def draw(unit: str, count: int, kind: str, seed: str) -> None:
         rel, number = place.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
         old, new = mutate(text)
+        # Replace on the indented line, because an operator that opens the line
+        # matches only with the indentation before it.
         rows.append({"id": str(next_id), "unit": unit, "file": rel, "line": number, "kind": kind,
-                     "old": text.strip(), "new": text.strip().replace(old, new, 1),
+                     "old": text.strip(), "new": text.replace(old, new, 1).strip(),
                      "test": unit_test(unit), "ci": "no"})
         print(f"mutants: drew {next_id} {rel}:{number} ({kind})", flush=True)
         next_id += 1
     write_table(rows)
 
 
-def run_one(row: dict) -> tuple[str, str]:
-    work = ROOT / "build/mutants" / f"m{int(row['id']):03d}"
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir(parents=True)
-    for part in ("rtl", "dv", "scripts"):
-        shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "build"))
-    target = work / row["file"]
+def apply_fault(tree: Path, row: dict) -> bool:
+    """Apply one row's fault to the copy at tree, False when its line is gone."""
+    target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    return True
+
+
+def run_eqy(work: Path, proof: str, fault: dict, jobs: int) -> str:
+    """Compare the RTL with a faulty copy and return the eqy status."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "gold" / "rtl")
+    shutil.copytree(ROOT / "rtl", work / "gate" / "rtl")
+    if not apply_fault(work / "gate", fault):
+        return "LINE GONE"
+    log = work / "eqy.log"
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "eqy", str(ROOT / proof)], cwd=work,
+                                env=env, text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                timeout=7200)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    except OSError as error:
+        log.write_text(f"eqy did not start: {error}\n")
+        return "ERROR"
+    log.write_text(result.stdout)
+    found = EQY_DONE.findall(result.stdout)
+    if not found:
+        return "ERROR"
+    if found[-1] == "PASS" and result.returncode != 0:
+        return "ERROR"
+    # An overall FAIL also covers undecided partitions, so demand a counterexample.
+    if found[-1] == "FAIL":
+        statuses = [path.read_text().split()[:1] for path in (work / "eqy/strategies").glob("*/*/status")]
+        if ["FAIL"] not in statuses:
+            return "UNDECIDED"
+    return found[-1]
+
+
+def prove_one(row: dict, work: Path, jobs: int) -> str:
+    """Prove a row equivalent, once the same proof has refuted its control."""
+    controls = [control for control in read_table(CONTROLS) if control["proof"] == row["test"]]
+    if len(controls) != 1:
+        return f"no single control for {row['test']} (no proof)"
+    print(f"mutants: {row['id']} running {row['test']} on its control", flush=True)
+    control = run_eqy(work / "control", row["test"], controls[0], jobs)
+    if control != "FAIL":
+        return f"control gave {control}, expected FAIL (no proof)"
+    print(f"mutants: {row['id']} running {row['test']} on the mutant", flush=True)
+    status = run_eqy(work / "proof", row["test"], row, jobs)
+    if status == "PASS":
+        return "equivalent"
+    return f"proof gave {status} (no proof)"
+
+
+def run_one(row: dict, build: Path, jobs: int = 1) -> tuple[str, str]:
+    work = build / f"m{int(row['id']):03d}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    if row["old"] == row["new"]:
+        return row["id"], "row changes nothing (no kill)"
+    if row["test"].endswith(".eqy"):
+        return row["id"], prove_one(row, work, jobs)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "build"))
+    if not apply_fault(work, row):
+        return row["id"], "line gone"
     log = work / "mutant.log"
     try:
         result = subprocess.run([sys.executable, row["test"]], cwd=work, text=True,
@@ -150,16 +217,23 @@ def run_one(row: dict) -> tuple[str, str]:
     return row["id"], "killed" if result.returncode != 0 else "survived"
 
 
-def run(select_ci: bool, jobs: int) -> int:
+def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
     rows = [row for row in read_table() if row["ci"] == "yes" or not select_ci]
+    if ids:
+        unknown = sorted(set(ids) - {row["id"] for row in rows})
+        if unknown:
+            print(f"mutants: no rows {', '.join(unknown)}")
+            return 1
+        rows = [row for row in rows if row["id"] in ids]
     if not rows:
         print("mutants: no rows selected")
         return 1
     survivors = 0
+    eqy_jobs = max(1, (os.cpu_count() or 2) // jobs)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for mutant_id, verdict in pool.map(run_one, rows):
+        for mutant_id, verdict in pool.map(lambda row: run_one(row, build, eqy_jobs), rows):
             print(f"mutants: {mutant_id} {verdict}", flush=True)
-            if verdict != "killed":
+            if verdict not in ("killed", "equivalent"):
                 survivors += 1
     print(f"mutants: {len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
@@ -177,11 +251,14 @@ def main() -> int:
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--id", action="append", default=[], help="run only this row, repeatable")
+    run_cmd.add_argument("--build", type=Path, default=ROOT / "build/mutants",
+                         help="folder for the copies, build/mutants by default")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.kind, args.seed)
         return 0
-    return run(args.ci and not args.all, args.jobs)
+    return run(args.ci and not args.all, args.jobs, args.id, args.build.resolve())
 
 
 if __name__ == "__main__":

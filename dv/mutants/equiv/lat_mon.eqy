@@ -1,0 +1,25 @@
+# Latency monitor equivalence
+
+[gold]
+read_slang --top bfy_lat_mon gold/rtl/common/bfy_pkg.sv gold/rtl/common/bfy_fifo.sv gold/rtl/mon/bfy_lat_mon.sv
+prep -top bfy_lat_mon
+memory_map
+
+[gate]
+read_slang --top bfy_lat_mon gate/rtl/common/bfy_pkg.sv gate/rtl/common/bfy_fifo.sv gate/rtl/mon/bfy_lat_mon.sv
+prep -top bfy_lat_mon
+memory_map
+
+# Keep the head valid and counted flags and their next-state logic inside
+# one partition, so the proof sees that a head is always loaded uncounted.
+[match bfy_lat_mon]
+gold-nomatch head_valid_*
+gold-nomatch head_counted_*
+gold-nomatch head_load
+gold-nomatch head_from_start
+gold-nomatch head_pop
+gold-nomatch head_over
+
+[strategy pdr]
+use sby
+engine abc pdr
