@@ -158,15 +158,6 @@ def read_exclusions():
     return ranges, covers, problems
 
 
-def expand(span):
-    """Source lines of a point, from Verilator's list such as 4-5,9"""
-    numbers = set()
-    for part in span.split(","):
-        first, _, last = part.partition("-")
-        numbers.update(range(int(first), int(last or first) + 1))
-    return numbers
-
-
 def compress(numbers):
     spans = []
     for number in sorted(numbers):
@@ -179,6 +170,10 @@ def compress(numbers):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
+
+
+def figure(hit, total):
+    return f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" if total else f"{'-':>18}"
 
 
 def report(merged, outcomes):
@@ -203,7 +198,7 @@ def report(merged, outcomes):
 
     per_file = {path: {"lines": [0, 0], "branches": [0, 0], "missed": set()} for path in files}
     reached_exclusions = []
-    for (path, line, _, kind, _, span), count in lines.items():
+    for (path, line, _, kind, label, _), count in lines.items():
         excluded = [index for index, (xpath, first, last, _) in enumerate(ranges) if xpath == path and first <= line <= last]
         if excluded:
             used_ranges.update(excluded)
@@ -214,26 +209,28 @@ def report(merged, outcomes):
         entry[KINDS[kind]][1] += 1
         entry[KINDS[kind]][0] += bool(count)
         if not count:
-            entry["missed"].update(expand(span))
+            entry["missed"].add((kind, label, line))
 
     print("\n== line and branch points per design file, hit in any build")
-    print(f"{'file':44} {'lines':>16} {'branches':>16}")
+    print(f"{'file':44} {'lines':>18} {'branches':>18}")
     totals = [0, 0, 0, 0]
     for path in files:
         entry = per_file[path]
         hit, total = entry["lines"]
         branch_hit, branch_total = entry["branches"]
         totals = [totals[0] + hit, totals[1] + total, totals[2] + branch_hit, totals[3] + branch_total]
-        print(f"{path:44} {hit:5}/{total:<5} {percent(hit, total):5.1f}% {branch_hit:5}/{branch_total:<5} "
-              f"{percent(branch_hit, branch_total):5.1f}%")
+        print(f"{path:44} {figure(hit, total)} {figure(branch_hit, branch_total)}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
-    print(f"{'total':44} {totals[0]:5}/{totals[1]:<5} {line_total:5.1f}% {totals[2]:5}/{totals[3]:<5} {branch_total:5.1f}%")
+    print(f"{'total':44} {figure(totals[0], totals[1])} {figure(totals[2], totals[3])}")
 
-    print("\n== missed lines per design file")
+    print("\n== missed points per design file, by first line and Verilator's kind")
     for path in files:
-        if per_file[path]["missed"]:
-            print(f"{path}: {compress(per_file[path]['missed'])}")
+        kinds = defaultdict(set)
+        for kind, label, line in per_file[path]["missed"]:
+            kinds[f"{kind} {label}"].add(line)
+        if kinds:
+            print(f"{path}: " + "; ".join(f"{name} at {compress(numbers)}" for name, numbers in sorted(kinds.items())))
 
     print("\n== exclusions")
     for index, (path, first, last, reason) in enumerate(ranges):
@@ -303,7 +300,7 @@ def main():
     top_log = build_root / "top.log"
     jobs = re.findall(r"running (\d+) jobs", top_log.read_text(encoding="utf-8")) if top_log.exists() else []
     expected = jobs[-1] if jobs else "an unknown number of"
-    outcomes.append(("every top-level job", bool(jobs) and int(jobs[-1]) <= len(found["top"]),
+    outcomes.append(("top-level jobs", bool(jobs) and int(jobs[-1]) <= len(found["top"]),
                      f"{len(found['top'])} data files for {expected} jobs"))
     inputs = [str(path) for files in found.values() for path in files]
     merged = build_root / "merged.dat"
@@ -312,12 +309,16 @@ def main():
         print(f"0 passed, {len(RUNNERS)} failed")
         return 1
     print(f"coverage: merging {len(inputs)} data files", flush=True)
-    subprocess.run(["verilator_coverage", "--write", str(merged), *inputs], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(build_root / "merged.info"), str(merged)], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(build_root / "annotated"), "--annotate-min", "1", str(merged)],
-                   check=True, stdout=subprocess.DEVNULL)
-
-    results = report(merged, outcomes)
+    try:
+        subprocess.run(["verilator_coverage", "--write", str(merged), *inputs], check=True)
+        subprocess.run(["verilator_coverage", "--write-info", str(build_root / "merged.info"), str(merged)], check=True)
+        subprocess.run(["verilator_coverage", "--annotate", str(build_root / "annotated"), "--annotate-min", "1",
+                        str(merged)], check=True, stdout=subprocess.DEVNULL)
+        results = report(merged, outcomes)
+    except (OSError, subprocess.CalledProcessError, SystemExit) as error:
+        print(f"coverage: merging or reading the data failed: {error}")
+        print("0 passed, 1 failed")
+        return 1
     print("\n== targets")
     for name, passed, note in results:
         print(f"{'PASS' if passed else 'FAIL'} {name}: {note}")

@@ -1,0 +1,662 @@
+Butterfly-DMC verification plan
+===============================
+
+Butterfly-DMC is verified in cocotb on Verilator at two levels. The hardest
+units (scheduler, arbiter, refresh engine, AXI port, data paths with the
+latency monitor, and the APB bridge with the register file) have unit
+testbenches of their own under ``dv/unit``. The top-level suite in
+``dv/tests`` drives ``bfy_dmc_top`` through eight cocotbext-axi masters and a
+cocotbext-apb master, with a DDR4 rank model behind DFI that stores data.
+Every rule of the interface specification is mapped below to the tests that
+exercise it, the checker that judges it and the cover point that records
+that the case happened.
+
+Expected values come from the interface specification, through the models
+and checkers below, never from the RTL. The checker modules bound into the
+RTL (``rtl/sva``) run in every simulation, because every build uses
+``--assert``.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Checker
+     - What it judges
+     - Where it runs
+   * - DFI timing checker (``dv/env/dfi_checker.py``)
+     - Every command encoding, every bank and rank timing rule from the
+       parameter table, the initialization steps and waits, the refresh
+       interval and drain rules, quiet periods while the refresh engine owns
+       the bus, and bank ownership against the partition table
+     - Every top-level test and the scheduler unit testbench
+   * - Scoreboard (``dv/env/scoreboard.py``) with the DRAM model
+     - Every R beat and B response in order, data, IDs and response codes,
+       and at the end every committed byte at its DRAM location
+     - Every top-level test
+   * - Reference model (``dv/model/bfy_model.py``)
+     - The cycle and phase of every DFI command, the start, class and
+       latency of every access, and the monitor registers
+     - ``test_model_compare``, ``test_model_bounds``, ``test_model_worst``,
+       and the scheduler unit testbench at generator level
+   * - Bound calculator (``dv/model/bound_calc.py``)
+     - The bound per requestor and class. The tests program it into
+       ``BOUND`` and require ``VIOL`` to stay zero, so the monitor checks
+       every access against it while the access is in flight
+     - Every top-level test that uses the common setup
+   * - SVA checker modules (``rtl/sva/*_sva.sv``)
+     - Handshakes, FIFOs, timer invariants, ownership and arbiter placement
+       inside the units
+     - Every build, unit and top level
+   * - Unit models (``arbiter_model.py``, ``port_model.py``,
+       ``spec_regs.py``, the data path bench)
+     - Placement, port behaviour, register access rules and data path
+       timing, each written from its section of the interface
+       specification
+     - The unit testbench of that unit
+
+Every top-level test runs on one or more of the three parameter sets in
+``dv/tests/cases``: ``ddr4_2933_jedec`` (the reset values),
+``ddr4_2933_cl22`` (CL 22, CWL 18, tRFC 880 and ``tphy_wrdata`` 3) and
+``short_timing`` (deliberately shortened, with many refreshes and the
+smallest supported DFI latencies). The power-up waits are cut to a few
+microseconds in all three. A test parametrized over
+the sets is marked "3 sets" below.
+
+Running
+-------
+
+You run every unit runner and the top-level suite with ``make test``. With
+``make coverage`` the same testbenches are built with Verilator coverage
+into ``build/cov`` and run through their own runners, the data is merged
+with ``verilator_coverage`` (``build/cov/merged.dat``, an lcov file and
+annotated sources beside it) and the targets below are checked. The closing
+line is ``N passed, N failed`` over the targets, the cover points and the
+data of every runner, and the make target fails when anything failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Target
+     - Figure
+     - Measured as
+   * - Line coverage
+     - 90%
+     - Verilator line points of the design files in ``rtl/bfy_dmc.f``. A
+       line point is a statement block or one arm of an ``if`` or ``case``,
+       so the figure is a share of blocks, not of source lines.
+   * - Branch coverage
+     - 90%
+     - Verilator branch points of the same files, the two arms of an
+       ``if`` or of a ``?:`` operator
+   * - Cover points
+     - every one
+     - ``rtl/sva/bfy_dmc_cover.sv``, bound into ``bfy_dmc_top``
+
+A point counts as hit when any build reaches it, whatever the
+parameterization or instance of its module. The checker modules and the
+testbench harnesses are compiled but not counted. Toggle coverage is off.
+Coverage from a failing test still counts, because the test failure is
+reported by ``make test``. A runner that leaves no coverage data fails
+``make coverage``.
+
+Exclusions go in ``dv/coverage_exclusions.txt``, one file line range or
+cover point per line, each with its reason and, for a range, the text of
+its first line. Only code that cannot be reached by design is excluded. An
+excluded point that is reached, an exclusion that matches nothing and one
+whose first line no longer reads as quoted each fail the run.
+
+Feature map
+-----------
+
+Test names are given as module and test. Modules named ``test_sched``,
+``test_arbiter``, ``test_refresh``, ``test_port``, ``test_wdata_path``,
+``test_rdata_path``, ``test_lat_mon`` and ``test_apb`` are unit
+testbenches. The others are top-level tests.
+
+Commands, address map and AXI
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+     - Checker
+   * - Command encoding of every command kind (Command encoding)
+     - Every top-level test, ``test_bringup.test_bringup`` (3 sets) for MRS
+       and ZQCL
+     - ``c_act_p0`` to ``c_pre_p3``, ``c_prea``, ``c_ref``, ``c_mrs``,
+       ``c_zqcl``
+     - DFI timing checker
+   * - Owned banks, capacity and DECERR (Address mapping)
+     - ``test_axi.test_error_responses``,
+       ``test_faults.test_partition_table_writes``,
+       ``test_port.test_error_responses``
+     - ``c_r_decerr``, ``c_b_decerr``
+     - Scoreboard, DFI timing checker (ownership), port model
+   * - INCR up to 256 beats, WRAP of 2 to 16 beats, narrow and unaligned
+       transfers (Bursts and lines)
+     - ``test_axi.test_burst_types``, ``test_port.test_incr_traffic``,
+       ``test_port.test_long_bursts``, ``test_port.test_wrap_bursts``
+     - ``c_ar_incr``, ``c_aw_incr``, ``c_ar_wrap``, ``c_aw_wrap``,
+       ``c_wrap2`` to ``c_wrap16``, ``c_ar_size1`` to ``c_aw_size16``,
+       ``c_incr_256``
+     - Scoreboard, port model
+   * - FIXED, reserved type, oversize beats and other WRAP lengths end
+       SLVERR with no DRAM access (Bursts and lines)
+     - ``test_axi.test_error_responses`` (FIXED),
+       ``test_cover_axi.test_forbidden_bursts``,
+       ``test_port.test_forbidden_bursts``
+     - ``c_ar_fixed``, ``c_aw_fixed``, ``c_ar_reserved``,
+       ``c_aw_reserved``, ``c_ar_size_over``, ``c_aw_size_over``,
+       ``c_wrap_bad_len``, ``c_r_slverr``, ``c_b_slverr``
+     - Scoreboard, the test's own checks from the specification, DFI
+       timing checker (no command), port model
+   * - INCR crossing 4 KB wraps inside its page (Bursts and lines)
+     - ``test_cover_axi.test_incr_crossing_4k``
+     - none
+     - The test's own checks, DRAM model
+   * - Exclusive access is a normal access (Bursts and lines)
+     - ``test_axi.test_error_responses``
+     - ``c_exclusive``
+     - Scoreboard
+   * - 8 reads and 8 writes outstanding, buffers of 8 lines (Acceptance)
+     - ``test_port.test_outstanding_limits``,
+       ``test_traffic.test_bready_held_low``
+     - ``c_eight_reads``, ``c_eight_writes``
+     - Port model, the test's count of accepted bursts
+   * - Ready low until initialization and during a resequence (Acceptance)
+     - ``test_reset.test_core_reset_under_traffic``,
+       ``test_port.test_reset_mid_traffic``
+     - ``c_request_after_core_reset``
+     - The test's checks of every ready output
+   * - Stream order, write first on a tie, s + 2 entry, staging (Port
+       stream)
+     - ``test_port.test_write_first_tie``, ``test_port.test_stream_timing``,
+       ``test_sched.test_back_to_back_write_staging``,
+       ``test_sched.test_random_staging``
+     - none (internal to the port)
+     - Port model, reference model
+   * - Same-address outcome and the copy engine (Same-address outcome)
+     - ``test_corner.test_copy_engine_with_drain``,
+       ``test_port.test_copy_engine_drain``
+     - ``c_drain_busy``
+     - Scoreboard (old or new data while B is pending), port model
+   * - Response order, error lines and zero data (Responses)
+     - ``test_port.test_read_error_lines``,
+       ``test_faults.test_dropped_read_burst`` (2 sets),
+       ``test_faults.test_delayed_read_burst``
+     - ``c_r_slverr``, ``c_rd_missing``, ``c_rd_stray``
+     - Scoreboard, port model
+
+Scheduling
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+     - Checker
+   * - Open-row policy, start and class of an access, closed class while
+       a refresh is pending (Command generation, review case R2)
+     - ``test_refresh_cases.test_row_hit_streams_across_refresh`` (3 sets),
+       ``test_model_compare.test_model_single_port``,
+       ``test_model_compare.test_model_eight_ports`` (3 sets),
+       ``test_sched.test_random_jedec``, ``test_sched.test_random_cl22``,
+       ``test_sched.test_random_short``
+     - ``c_act_p0`` to ``c_pre_p3``
+     - Reference model, DFI timing checker
+   * - Entry clock from the own bank's constraints (FIFO entry, review
+       case R1)
+     - ``test_sched.test_r1_row_hit_not_blocked``,
+       ``test_corner.test_r1_two_requestors`` (3 sets),
+       ``test_model_compare.test_model_r1_two_requestors``
+     - none (the FIFO is internal)
+     - Reference model, the tests' latency checks
+   * - Rank constraints tRRD_S and tRRD_L, tFAW, tCCD_S and tCCD_L, tWTR_S
+       and tWTR_L, tRTW (Global FIFO arbitration)
+     - Every top-level test, ``test_arbiter.four_act_window``,
+       ``test_arbiter.read_to_write_one_group``,
+       ``test_arbiter.write_to_read_wtr_long``, the random arbiter tests
+     - ``c_act_rrd_s``, ``c_act_rrd_l``, ``c_four_act_faw``,
+       ``c_act_at_faw``, ``c_col_ccd_s``, ``c_col_ccd_l``,
+       ``c_wr_rd_wtr_s``, ``c_wr_rd_wtr_l``, ``c_rd_wr_rtw``
+     - DFI timing checker, arbiter model, SVA (rank timer)
+   * - Age order, same-kind rule, PRE overtaking, ties by index (Global
+       FIFO arbitration)
+     - ``test_arbiter.tie_order_by_requestor``,
+       ``test_arbiter.blocked_rdwr_lets_act_and_pre_pass``,
+       ``test_sched.test_ties_same_entry_clock``,
+       ``test_sched.test_blocked_oldest_younger_act_pre``
+     - ``c_three_cmds``
+     - Arbiter model, reference model, SVA (arbiter)
+   * - Phase placement and entry at a late phase (Global FIFO arbitration)
+     - ``test_arbiter.late_entry_phase``, ``test_arbiter.withdraw_frees_slot``
+     - ``c_act_p0`` to ``c_pre_p3``
+     - Arbiter model
+   * - No FIFO command while the refresh engine owns the bus (Global FIFO
+       arbitration)
+     - ``test_arbiter.maintenance_ownership``, every refresh in the
+       top-level tests
+     - ``c_act_at_trfc``
+     - DFI timing checker (quiet periods), arbiter model
+
+Data, monitor, refresh and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+     - Checker
+   * - Write data at tphy_wrlat and tphy_wrdata, data mask, zero data on
+       clocks without data (Write data)
+     - ``test_wdata_path.write_wrlat8_wrdata0``,
+       ``test_wdata_path.write_wrlat8_wrdata2``,
+       ``test_wdata_path.write_odd_latencies``,
+       ``test_refresh_cases.test_wrdata_zero_without_data`` (3 sets), and
+       every top-level write
+     - ``c_wr_straddle``
+     - Data path bench, DRAM model, scoreboard
+   * - Read data at trddata_en plus tphy_rdlat, bursts across two cycles
+       (Read data)
+     - ``test_rdata_path.read_back_to_back``,
+       ``test_rdata_path.read_field_maxima_stream``
+     - ``c_rd_straddle``
+     - Data path bench, scoreboard
+   * - Missing and stray read data, data ignored before initialization
+       (Read data, review case R5)
+     - ``test_rdata_path.read_dropped_burst``,
+       ``test_rdata_path.read_delayed_burst``,
+       ``test_rdata_path.read_before_init_done``,
+       ``test_faults.test_dropped_read_burst`` (2 sets),
+       ``test_faults.test_delayed_read_burst``
+     - ``c_rd_missing``, ``c_rd_stray``, ``c_rd_before_init``
+     - Data path bench, scoreboard, ``ERR`` register checks
+   * - Smallest DFI timing (Smallest supported DFI timing)
+     - ``test_bringup.test_register_reset_values``,
+       ``test_apb.test_pslverr_cases``
+     - none
+     - Register model
+   * - Bound check every cycle, ``VIOL``, ``VIOL_CNT``, ``MAXLAT``, clear
+       (Latency and the monitor)
+     - ``test_lat_mon.monitor_hung_access``,
+       ``test_lat_mon.monitor_bound_edges``,
+       ``test_lat_mon.monitor_enable_and_clear``,
+       ``test_lat_mon.monitor_random``,
+       ``test_faults.test_monitor_counts_violation_in_flight``
+     - ``c_irq_rise``
+     - Data path bench, reference model, bound calculator
+   * - No access over its class bound, and the bound is tight (Latency and
+       the monitor)
+     - ``test_model_bounds.test_bounds_adversarial`` (2 sets),
+       ``test_model_bounds.test_bounds_random_reads_writes``,
+       ``test_traffic.test_random_traffic`` (3 sets),
+       ``test_model_worst.test_closed_write_tightness``
+     - none
+     - Bound calculator, reference model
+   * - Initialization sequence and waits, training (Initialization)
+     - ``test_refresh.test_init_sequence``,
+       ``test_refresh.test_init_short_set``,
+       ``test_refresh.test_init_training_dllk``,
+       ``test_bringup.test_bringup`` (3 sets), and outside CI
+       ``test_reset_values.test_power_up_reset_values`` (the power-up waits
+       at their reset values, which neither ``make test`` nor
+       ``make coverage`` runs)
+     - ``c_mrs``, ``c_zqcl``
+     - DFI timing checker, the refresh tests' expected sequence
+   * - ``INIT_START`` legality and a second initialization
+       (Initialization, review case R8)
+     - ``test_faults.test_init_start_under_traffic``,
+       ``test_bringup.test_reinit_while_drained``,
+       ``test_apb.test_init_start``, ``test_refresh.test_init_rerun``
+     - ``c_init_refused``, ``c_reinit``
+     - Register model, DFI timing checker
+   * - Fixed refresh schedule, drain, PREA and REF placement (Refresh)
+     - ``test_refresh_cases.test_drain_row_hit_after_due`` (3 sets),
+       ``test_refresh.test_refresh_schedule``,
+       ``test_refresh.test_late_ref_keeps_schedule``,
+       ``test_refresh.test_drain_waits_for_pre_flags``,
+       ``test_sched.test_no_row_command_from_due_cycle``,
+       ``test_sched.test_due_meets_entry``,
+       ``test_sched.test_row_command_in_due_cycle`` (known issue)
+     - ``c_ref``, ``c_prea_after_drain``, ``c_act_at_trfc``
+     - DFI timing checker, reference model
+   * - A second refresh due while one is pending (Refresh)
+     - ``test_refresh.test_refresh_queued_due``; no top-level test yet
+     - none
+     - The refresh tests' expected sequence
+   * - ``REF_MAX`` and ``REF_LATE`` (Refresh)
+     - ``test_lat_mon.monitor_random``, ``test_apb.test_interrupt``,
+       ``test_corner.test_refresh_due_with_closed_write_waiting``
+       (``REF_MAX``); no top-level test of ``REF_LATE`` yet
+     - none
+     - Data path bench, register model
+   * - MRS replay and partition change on drain release (Reconfiguration,
+       review case R7)
+     - ``test_faults.test_cl_change_while_drained`` (2 sets),
+       ``test_faults.test_partition_table_writes``,
+       ``test_refresh.test_reseq_mrs``,
+       ``test_refresh.test_reseq_mrs_training``,
+       ``test_refresh.test_reseq_partition_only``,
+       ``test_refresh.test_reseq_during_refresh``,
+       ``test_sched.test_init_and_reseq``
+     - ``c_mrs_replay``, ``c_part_write``, ``c_part_refused``
+     - DFI timing checker, DRAM model (CL), register model
+   * - Drain (Drain)
+     - ``test_faults.test_drain_under_traffic`` (2 sets),
+       ``test_corner.test_copy_engine_with_drain``
+     - ``c_drain_busy``
+     - The test's handshake watch, DRAM model
+   * - Core reset alone (Resets)
+     - ``test_reset.test_core_reset_under_traffic``,
+       ``test_refresh_cases.test_first_cycle_after_core_reset``,
+       ``test_refresh_cases.test_core_reset_refresh_pending`` (3 sets),
+       ``test_port.test_reset_mid_traffic``,
+       ``test_lat_mon.monitor_reset_under_traffic``,
+       ``test_rdata_path.read_reset_under_traffic``,
+       ``test_wdata_path.write_reset_under_traffic``,
+       ``test_apb.test_core_reset``
+     - ``c_core_reset_busy``, ``c_request_after_core_reset``,
+       ``c_apb_in_core_reset``
+     - Scoreboard, DFI reset state checks, register model
+   * - APB reset alone (Resets)
+     - ``test_reset.test_apb_reset_mid_transfer``,
+       ``test_cover_reset.test_apb_reset_in_access_phase``,
+       ``test_apb.test_apb_reset``,
+       ``test_apb.test_first_access_after_apb_reset``
+     - ``c_apb_reset_busy``, ``c_apb_after_apb_reset``
+     - Register model, the test's ``apb_pready`` checks
+   * - Register map, access types, PSLVERR order, interrupt (Registers,
+       Interrupt)
+     - ``test_apb.test_reset_values``, ``test_apb.test_access_types``,
+       ``test_apb.test_pslverr_cases``, ``test_apb.test_interrupt``,
+       ``test_apb.test_random_traffic``,
+       ``test_bringup.test_register_reset_values``
+     - ``c_irq_rise``, ``c_part_refused``
+     - Register model, the register header check
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Corner case
+     - Tests
+     - Cover points
+     - Checker
+   * - Refresh falling due while a closed write waits
+     - ``test_corner.test_refresh_due_with_closed_write_waiting`` (3 sets),
+       ``test_sched.test_refresh_closed_write_waits``
+     - ``c_ref_closed_write``, ``c_prea_after_drain``
+     - DFI timing checker (drain rules), bound calculator, scoreboard,
+       reference model in the unit test
+   * - Four ACTs from four requestors inside one tFAW window
+     - ``test_corner.test_four_acts_in_tfaw`` (3 sets),
+       ``test_sched.test_faw_four_requestors``,
+       ``test_arbiter.four_act_window``
+     - ``c_four_act_faw``, ``c_act_at_faw``
+     - DFI timing checker, arbiter model, reference model, SVA (rank
+       timer)
+   * - Read-to-write turnaround in one bank group
+     - ``test_corner.test_read_write_turnaround_one_group`` (3 sets),
+       ``test_sched.test_turnaround_same_group``,
+       ``test_arbiter.read_to_write_one_group``,
+       ``test_arbiter.write_to_read_wtr_long``
+     - ``c_rd_wr_rtw``, ``c_wr_rd_wtr_l``
+     - DFI timing checker, arbiter model, reference model
+   * - A master holding RREADY low for thousands of cycles while the other
+       ports' latencies stay unchanged
+     - ``test_traffic.test_rready_stall_isolation`` (4,000 cycles),
+       ``test_port.test_rready_held_low``
+     - ``c_rready_low_1000``
+     - The test's latency comparison of ports 1 to 7, scoreboard
+   * - Reset under full traffic
+     - ``test_reset.test_core_reset_under_traffic``,
+       ``test_refresh_cases.test_core_reset_refresh_pending`` (3 sets), and
+       the unit reset tests listed under Resets
+     - ``c_core_reset_busy``, ``c_request_after_core_reset``
+     - Scoreboard, DFI reset state checks, SVA
+
+Note that ``test_corner.test_read_write_turnaround_one_group`` asserts the
+number of turnarounds only. That each one keeps its spacing is judged by
+the DFI timing checker, and that one happened at exactly tRTW is recorded
+by ``c_rd_wr_rtw``, not asserted by the test.
+
+Cover points
+------------
+
+The cover points sit in ``bfy_dmc_cover``, bound into ``bfy_dmc_top``. They
+read only top-level ports and the issue bus ``u_sched.sched_issue``. The
+timing values they compare against are a shadow of the accepted APB writes
+to the timing registers, reset with the core. Clocks are DFI clocks (4c +
+phase).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``c_act_p0`` to ``c_act_p3``, and likewise ``c_rd_``, ``c_wr_``,
+       ``c_pre_``
+     - That command is on DFI at that phase
+   * - ``c_prea``, ``c_ref``, ``c_mrs``, ``c_zqcl``
+     - That command is on DFI. These are placed at phase 0 only.
+   * - ``c_act_rrd_s``, ``c_act_rrd_l``
+     - An ACT follows the previous ACT by exactly tRRD_S in another bank
+       group, or tRRD_L in the same one
+   * - ``c_four_act_faw``
+     - The fourth of four ACTs from four requestors falls within tFAW of
+       the first
+   * - ``c_act_at_faw``
+     - An ACT falls exactly tFAW after the fourth ACT before it
+   * - ``c_col_ccd_s``, ``c_col_ccd_l``
+     - Two RDs or two WRs follow each other by exactly tCCD_S across bank
+       groups, or tCCD_L within one
+   * - ``c_rd_wr_rtw``
+     - A WR follows a RD of the same bank group by exactly tRTW
+   * - ``c_wr_rd_wtr_s``, ``c_wr_rd_wtr_l``
+     - A RD follows a WR by exactly CWL + 4 + tWTR_S across bank groups,
+       or CWL + 4 + tWTR_L within one
+   * - ``c_act_at_trfc``
+     - The first ACT after a REF falls exactly tRFC after it
+   * - ``c_three_cmds``
+     - Three commands are placed in one cycle
+   * - ``c_ref_closed_write``
+     - A requestor completed the W data of a write burst at least three
+       cycles before a due cycle, a REF followed with no WR of that
+       requestor in between, and its next WR came after the REF
+   * - ``c_prea_after_drain``
+     - A RD or WR was on DFI between the due cycle and the refresh PREA,
+       so the PREA waited for the drain
+   * - ``c_mrs_replay``
+     - An MRS is on DFI after initialization, in a reconfiguration
+   * - ``c_reinit``
+     - A ZQCL is on DFI after a completed initialization
+   * - ``c_rd_straddle``, ``c_wr_straddle``
+     - A read data burst or a write data burst runs from phase 3 of one
+       cycle into phase 0 of the next and did not start at phase 0
+   * - ``c_rd_missing``, ``c_rd_stray``
+     - Read data valid is low at a clock where a RD expects it, or high
+       where none does, after initialization
+   * - ``c_rd_before_init``
+     - Read data valid is high before initialization has completed
+   * - ``c_ar_fixed``, ``c_ar_incr``, ``c_ar_wrap``, ``c_ar_reserved``,
+       and the ``c_aw_`` twins
+     - An AR or AW of that burst type is accepted on any port
+   * - ``c_ar_size1`` to ``c_ar_size16``, ``c_ar_size_over``, and the
+       ``c_aw_`` twins
+     - An AR or AW of that beat size, or above 16 bytes, is accepted
+   * - ``c_wrap2`` to ``c_wrap16``, ``c_wrap_bad_len``
+     - A WRAP burst of 2, 4, 8 or 16 beats, or of another length, is
+       accepted
+   * - ``c_incr_256``, ``c_exclusive``
+     - A 256-beat INCR burst, or an exclusive access, is accepted
+   * - ``c_eight_reads``, ``c_eight_writes``
+     - A port holds 8 read bursts, or 8 write bursts, outstanding
+   * - ``c_r_slverr``, ``c_r_decerr``, ``c_b_slverr``, ``c_b_decerr``
+     - An R beat or a B response with that code is taken
+   * - ``c_rready_low_1000``, ``c_bready_low_1000``
+     - A port holds RVALID, or BVALID, for 1,000 cycles with its master's
+       ready low
+   * - ``c_core_reset_busy``
+     - ``rst_n`` is asserted while at least four ports have bursts
+       outstanding
+   * - ``c_request_after_core_reset``
+     - An AR or AW is presented in the two cycles after the first edge
+       that follows a core reset
+   * - ``c_apb_reset_busy``, ``c_apb_after_apb_reset``
+     - ``presetn`` is asserted during an APB transfer, or a transfer is
+       set up in the two ``pclk`` cycles after the first edge that follows
+       an APB reset
+   * - ``c_apb_in_core_reset``
+     - An APB transfer completes with PSLVERR while the core is in reset
+   * - ``c_drain_busy``
+     - ``CTRL.DRAIN_REQ`` is written while a port has bursts outstanding
+   * - ``c_part_write``, ``c_part_refused``, ``c_init_refused``
+     - A ``PART`` write is accepted, a ``PART`` write ends with PSLVERR,
+       or an ``INIT_START`` write ends with PSLVERR
+   * - ``c_irq_rise``
+     - ``irq`` rises
+
+The cover module takes T0 as the cycle after ``dfi_train_done`` is first
+seen high, and refresh k as due in the first cycle c with 4c >= 4 T0 + k
+tREFI, as the interface specification defines them. It does not model the
+T0 of an initialization without training. Every top-level test trains, but
+note that in a run with ``CTRL.TRAIN_EN`` clear the points that need T0
+(``c_ref_closed_write``, ``c_prea_after_drain``, ``c_mrs_replay``,
+``c_rd_missing``, ``c_rd_stray``) can never be hit and ``c_rd_before_init``
+counts every read data clock.
+
+Results
+-------
+
+The figures below were measured by ``make coverage``. Every unit runner
+and all 66 top-level test jobs passed in that run, and every top-level job
+left its coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit (files)
+     - Line points
+     - Branch points
+   * - Common wrappers (``rtl/common``)
+     - 8 of 8
+     - 24 of 24
+   * - Scheduler (``rtl/sched``)
+     - 163 of 170 (95.9%)
+     - 201 of 204 (98.5%)
+   * - AXI port and address mapper (``rtl/port``)
+     - 75 of 75
+     - 112 of 112
+   * - Data paths (``rtl/datapath``)
+     - 48 of 48
+     - 56 of 56
+   * - Latency monitor (``rtl/mon``)
+     - 11 of 11
+     - 25 of 28 (89.3%)
+   * - APB bridge and register file (``rtl/regs``)
+     - 120 of 161 (74.5%)
+     - 76 of 76
+   * - Total
+     - 425 of 473 (89.9%)
+     - 494 of 500 (98.8%)
+
+All 85 cover points were hit. The line target of 90% is missed by 0.1
+percentage points, and the branch target is met. The run took 16 minutes of
+wall time on 8 cores that other jobs shared (load average 15 to 30), of
+which the top-level build took about 10 minutes. An earlier run under a load
+average of 40 to 58 took 33 minutes. It has not been timed on an unloaded
+machine.
+
+The exclusions in ``dv/coverage_exclusions.txt`` remove 8 line points:
+the constant function ``part_reset`` of ``bfy_regs``, which runs only at
+elaboration, the default arms of four ``bfy_regs`` cases whose selector
+cannot take another value, and the NOP and default arms of the DFI encoder
+in ``bfy_arbiter``, which a valid issue never reaches. No cover point is
+excluded.
+
+Gaps and weaknesses
+-------------------
+
+Missed line points. All 48 missed line points are ``case`` arms whose only
+statement is ``return``, in the functions ``timing_mask``, ``timing_min``,
+``timing_value``, ``dfi_mask``, ``dfi_min`` and ``dfi_value`` of
+``bfy_regs`` (41) and ``mrs_register`` of ``bfy_refresh`` (7). The
+functions run, as the counts of their enclosing blocks show, and the tests
+select every arm: the bring-up of every top-level test writes every timing
+and DFI register, ``test_bringup.test_register_reset_values`` and
+``test_apb.test_reset_values`` read them, and every initialization issues
+all seven MRS. Verilator 5.052 records no hit for a ``case`` arm that ends
+in ``return``, and a minimal example built with it shows the same. The
+arms are not excluded, because they are reachable. Writing the result to a
+variable and returning once, as ``timing_update`` does, would make them
+measurable. Until then the line target is missed.
+
+Missed branch points. These six are reachable and no test reaches them yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Branch
+     - A test that would reach it
+   * - ``bfy_lat_mon`` head age held at its maximum, and a completed
+       latency above 16 bits saturated (lines 137 and 186)
+     - A ``test_lat_mon`` case that keeps one access unfinished for more
+       than 131,071 cycles (the 17-bit age), which also takes its latency
+       past 16 bits
+   * - ``bfy_lat_mon`` ``VIOL_CNT`` saturating (line 218)
+     - A ``test_lat_mon`` case with bound 0 and more than 65,535
+       violations of one requestor
+   * - ``bfy_refresh`` due-to-REF delay saturating at its maximum (line
+       159)
+     - A ``test_refresh`` case whose drain holds a refresh for more than
+       65,535 cycles
+   * - ``bfy_refresh`` REF placed in the cycle in which the next refresh
+       falls due with one refresh owed (line 530)
+     - A ``test_refresh`` case that places the REF of a held refresh in a
+       due cycle
+   * - ``bfy_refresh`` a refresh falling due while two are already owed,
+       which the engine does not count (the empty arm at line 535)
+     - A ``test_refresh`` case whose drain lasts longer than twice tREFI
+
+Weaknesses found while the cover points were brought up:
+
+* ``test_reset.test_apb_reset_mid_transfer`` asserts ``presetn`` before any
+  ``pclk`` edge has sampled its transfer, so the bridge never sees the
+  write that its log calls interrupted in the access phase.
+  ``c_apb_reset_busy`` stayed at zero until
+  ``test_cover_reset.test_apb_reset_in_access_phase`` was added, which
+  resets 0 to 5 cycles into the access phase.
+* ``test_corner.test_read_write_turnaround_one_group`` asserts only the
+  number of turnarounds (see above).
+* Several cover points approximate their case from the pins.
+  ``c_ref_closed_write`` marks a write as waiting from three cycles after
+  its last W beat until its requestor's next WR, so a second write of the
+  same requestor is not followed. ``c_core_reset_busy`` counts AXI bursts
+  outstanding, not DRAM commands in flight.
+
+Not covered at the top level: ``ERR.REF_LATE``, a second refresh falling
+due while one is pending, and initialization with ``CTRL.TRAIN_EN`` clear.
+The unit tests named in the feature map cover them. The power-up test at
+the reset values (``test_reset_values``) runs outside CI, and
+``make coverage`` does not run it. Coverage from a failing test would
+still count, and ``make test`` reports the failure.
