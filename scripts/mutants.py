@@ -228,14 +228,23 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
     if not rows:
         print("mutants: no rows selected")
         return 1
+    sys.path.insert(0, str(ROOT / "dv"))
+    from known_issues import load
+    issues = load()
     survivors = 0
+    known = 0
     eqy_jobs = max(1, (os.cpu_count() or 2) // jobs)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for mutant_id, verdict in pool.map(lambda row: run_one(row, build, eqy_jobs), rows):
-            print(f"mutants: {mutant_id} {verdict}", flush=True)
-            if verdict not in ("killed", "equivalent"):
+            if verdict in ("killed", "equivalent"):
+                print(f"mutants: {mutant_id} {verdict}", flush=True)
+            elif issues.test_reason("mutants", mutant_id):
+                print(f"mutants: {mutant_id} {verdict}, known issue", flush=True)
+                known += 1
+            else:
+                print(f"mutants: {mutant_id} {verdict}", flush=True)
                 survivors += 1
-    print(f"mutants: {len(rows) - survivors} passed, {survivors} failed")
+    print(f"mutants: {len(rows) - survivors - known} passed, {survivors} failed, {known} known issues")
     return 1 if survivors else 0
 
 
