@@ -200,3 +200,21 @@ Found during design and test
      - Medium
      - ``STATUS.DRAINED`` also requires that no initialization runs.
      - ``dv/unit/apb`` test_init_start
+   * - F3
+     - A port's window of five accesses freed one cycle after an access's
+       RD or WR instead of two, so a read line entered the stream one cycle
+       before a write line it should have tied with and lost to (RD in cycle
+       6800 and WR in 6803, where the write should have gone first).
+     - Low
+     - The command generator keeps the place of an access for one more
+       cycle after its RD or WR.
+     - ``dv/tests`` test_model_single_port, ``dv/unit/port``
+       test_port_tie tests
+   * - F4
+     - A refresh queued behind another placed its PREA inside the first
+       refresh's tRFC in a model that followed the written rule.
+     - Low
+     - The specification now holds a queued refresh's PREA until tRFC after
+       the previous REF. The engine adds three more cycles than the rule,
+       which is listed as a known issue.
+     - ``dv/unit/sched`` test_queued_refresh_waits_rfc (listed)

@@ -60,29 +60,48 @@ requestor and class.
 The test command, which CI runs after installing its packages, is
 
 ```
-make lint elab test
+make lint elab test mutants-ci
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint/` |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | Unit testbenches and the top-level cocotb suite on Verilator |
-| `make coverage` | Line and branch coverage and the test plan's cover points |
-| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make test` | Unit testbenches and the top-level cocotb suite on Verilator, with the environment's and the model's pytest suites |
+| `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
+| `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
+| `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
+| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
 | `make model` | Murphi models (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and the
 packages in `dv/requirements.txt`. `.ci/run` installs the Python packages and
-checks the tools.
+checks the tools. `python3 dv/run_tests.py --long` also runs the
+initialization with the power-up waits at their reset values, which takes
+about 263,000 cycles and stays outside CI.
 
 ## Measured results
 
-Each figure names the target that measured it. A figure that has not been
-measured is marked as such.
+Each figure names the target that measured it. Misses and unmeasured figures
+are also listed in `dv/known_issues.txt`.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_utilization`) |
+| Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
+| Tightness of the closed-write bound, worst constructed pattern | at least 90% | 91.2% (207 of 227 cycles, requestor 0, reset parameter set) | `make test` (`test_closed_write_tightness`) |
+| Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design and one port not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
+| RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
+| RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
+| Test plan cover points | all | 85 of 85 | `make coverage` |
+| Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
+| Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 25 caught by tests, 3 proved equivalent, 2 surviving (listed) | `make mutants` |
+
+## Known issues
+
+`dv/known_issues.txt` is the one list of failing tests, missed targets and
+features not yet built, with the reason for each. The main open items are
+the layout (`make pnr` has routed only the APB bridge), the full-design
+synthesis, the netlist check, the line coverage figure, two surviving
+mutants and the area of the write data path's in-flight line queue.
