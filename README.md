@@ -50,7 +50,6 @@ requestor and class.
 | `doc/architecture.rst` | Microarchitecture and unit boundaries |
 | `doc/design_review.rst` | Review cases, fixes and the tests that cover them |
 | `doc/models.rst` | Murphi models of the FIFO protocol and the arbitration pipeline |
-| `doc/formal.rst` | SymbiYosys proofs |
 | `doc/test_plan.rst` | Verification plan and cover points |
 | `doc/implementation.rst` | Synthesis and layout results |
 | `dv/known_issues.txt` | Known issues: failing tests, missed targets, missing features |
@@ -71,7 +70,6 @@ make lint elab test mutants-ci
 | `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
 | `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
 | `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
-| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
 | `make model` | Murphi models (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
 
@@ -102,6 +100,7 @@ are also listed in `dv/known_issues.txt`.
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The main open items are
-the layout (`make pnr` has routed only the APB bridge), the full-design
+the SymbiYosys proofs (`make formal` is not built yet), the layout
+(`make pnr` has routed only the APB bridge), the full-design
 synthesis, the netlist check, the line coverage figure, three surviving
 mutants and the area of the write data path's in-flight line queue.
