@@ -71,3 +71,7 @@ pnr:
 # Line, branch and cover point coverage over the unit and top-level tests
 coverage:
 	$(PYTHON) scripts/coverage.py
+
+# SymbiYosys proofs of the scheduler at proof size, with their simulation run
+formal:
+	bash dv/formal/run_formal.sh
