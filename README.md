@@ -49,6 +49,7 @@ requestor and class.
 | `doc/interface.rst` | Ports, registers and behaviour, enough to verify from |
 | `doc/architecture.rst` | Microarchitecture and unit boundaries |
 | `doc/design_review.rst` | Review cases, fixes and the tests that cover them |
+| `doc/formal.rst` | SymbiYosys proofs of the scheduler |
 | `doc/models.rst` | Murphi models of the FIFO protocol and the arbitration pipeline |
 | `doc/test_plan.rst` | Verification plan and cover points |
 | `doc/implementation.rst` | Synthesis and layout results |
@@ -70,6 +71,7 @@ make lint elab test mutants-ci
 | `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
 | `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
 | `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
+| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
 | `make model` | Murphi models (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
 
@@ -100,7 +102,7 @@ are also listed in `dv/known_issues.txt`.
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The main open items are
-the SymbiYosys proofs (`make formal` is not built yet), the layout
+the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
 synthesis, the netlist check, the line coverage figure, three surviving
 mutants and the area of the write data path's in-flight line queue.
