@@ -133,51 +133,57 @@ module bfy_regs
   localparam logic [NUM_REQ-1:0][NUM_BANK-1:0] PART_RESET = part_reset();
 
   function automatic logic [APB_DATA_W-1:0] timing_mask(int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      TREG_RFC, TREG_XPR, TREG_ZQINIT, TREG_DLLK: return ~(ALL_ONES << T_LONG_W);
-      TREG_REFI: return ~(ALL_ONES << T_REFI_W);
-      TREG_RESET_CYC, TREG_CKE_CYC: return ~(ALL_ONES << T_WAIT_W);
-      default: return ~(ALL_ONES << T_SHORT_W);
+      TREG_RFC, TREG_XPR, TREG_ZQINIT, TREG_DLLK: result = ~(ALL_ONES << T_LONG_W);
+      TREG_REFI: result = ~(ALL_ONES << T_REFI_W);
+      TREG_RESET_CYC, TREG_CKE_CYC: result = ~(ALL_ONES << T_WAIT_W);
+      default: result = ~(ALL_ONES << T_SHORT_W);
     endcase
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] timing_min(int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      TREG_RRD_S: return T_RRD_S_MIN;
-      TREG_CCD_S: return T_CCD_S_MIN;
-      default: return '0;
+      TREG_RRD_S: result = T_RRD_S_MIN;
+      TREG_CCD_S: result = T_CCD_S_MIN;
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] timing_value(bfy_timing_t timing, int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      TREG_CL: return APB_DATA_W'(timing.cl);
-      TREG_CWL: return APB_DATA_W'(timing.cwl);
-      TREG_RCD: return APB_DATA_W'(timing.t_rcd);
-      TREG_RP: return APB_DATA_W'(timing.t_rp);
-      TREG_RAS: return APB_DATA_W'(timing.t_ras);
-      TREG_RC: return APB_DATA_W'(timing.t_rc);
-      TREG_RRD_S: return APB_DATA_W'(timing.t_rrd_s);
-      TREG_RRD_L: return APB_DATA_W'(timing.t_rrd_l);
-      TREG_FAW: return APB_DATA_W'(timing.t_faw);
-      TREG_CCD_S: return APB_DATA_W'(timing.t_ccd_s);
-      TREG_CCD_L: return APB_DATA_W'(timing.t_ccd_l);
-      TREG_WTR_S: return APB_DATA_W'(timing.t_wtr_s);
-      TREG_WTR_L: return APB_DATA_W'(timing.t_wtr_l);
-      TREG_WR: return APB_DATA_W'(timing.t_wr);
-      TREG_RTP: return APB_DATA_W'(timing.t_rtp);
-      TREG_RTW: return APB_DATA_W'(timing.t_rtw);
-      TREG_MRD: return APB_DATA_W'(timing.t_mrd);
-      TREG_MOD: return APB_DATA_W'(timing.t_mod);
-      TREG_RFC: return APB_DATA_W'(timing.t_rfc);
-      TREG_REFI: return APB_DATA_W'(timing.t_refi);
-      TREG_XPR: return APB_DATA_W'(timing.t_xpr);
-      TREG_ZQINIT: return APB_DATA_W'(timing.t_zqinit);
-      TREG_DLLK: return APB_DATA_W'(timing.t_dllk);
-      TREG_RESET_CYC: return APB_DATA_W'(timing.t_reset_cyc);
-      TREG_CKE_CYC: return APB_DATA_W'(timing.t_cke_cyc);
-      default: return '0;
+      TREG_CL: result = APB_DATA_W'(timing.cl);
+      TREG_CWL: result = APB_DATA_W'(timing.cwl);
+      TREG_RCD: result = APB_DATA_W'(timing.t_rcd);
+      TREG_RP: result = APB_DATA_W'(timing.t_rp);
+      TREG_RAS: result = APB_DATA_W'(timing.t_ras);
+      TREG_RC: result = APB_DATA_W'(timing.t_rc);
+      TREG_RRD_S: result = APB_DATA_W'(timing.t_rrd_s);
+      TREG_RRD_L: result = APB_DATA_W'(timing.t_rrd_l);
+      TREG_FAW: result = APB_DATA_W'(timing.t_faw);
+      TREG_CCD_S: result = APB_DATA_W'(timing.t_ccd_s);
+      TREG_CCD_L: result = APB_DATA_W'(timing.t_ccd_l);
+      TREG_WTR_S: result = APB_DATA_W'(timing.t_wtr_s);
+      TREG_WTR_L: result = APB_DATA_W'(timing.t_wtr_l);
+      TREG_WR: result = APB_DATA_W'(timing.t_wr);
+      TREG_RTP: result = APB_DATA_W'(timing.t_rtp);
+      TREG_RTW: result = APB_DATA_W'(timing.t_rtw);
+      TREG_MRD: result = APB_DATA_W'(timing.t_mrd);
+      TREG_MOD: result = APB_DATA_W'(timing.t_mod);
+      TREG_RFC: result = APB_DATA_W'(timing.t_rfc);
+      TREG_REFI: result = APB_DATA_W'(timing.t_refi);
+      TREG_XPR: result = APB_DATA_W'(timing.t_xpr);
+      TREG_ZQINIT: result = APB_DATA_W'(timing.t_zqinit);
+      TREG_DLLK: result = APB_DATA_W'(timing.t_dllk);
+      TREG_RESET_CYC: result = APB_DATA_W'(timing.t_reset_cyc);
+      TREG_CKE_CYC: result = APB_DATA_W'(timing.t_cke_cyc);
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic bfy_timing_t timing_update(bfy_timing_t timing, int unsigned index,
@@ -216,27 +222,33 @@ module bfy_regs
 
   // DFI timing order: TPHY_WRLAT, TPHY_WRDATA, TRDDATA_EN, TPHY_RDLAT
   function automatic logic [APB_DATA_W-1:0] dfi_mask(int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      1: return ~(ALL_ONES << $bits(cfg_dfi_timing.tphy_wrdata));
-      default: return ~(ALL_ONES << $bits(cfg_dfi_timing.tphy_wrlat));
+      1: result = ~(ALL_ONES << $bits(cfg_dfi_timing.tphy_wrdata));
+      default: result = ~(ALL_ONES << $bits(cfg_dfi_timing.tphy_wrlat));
     endcase
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] dfi_min(int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      0: return TPHY_WRLAT_MIN;
-      2: return TRDDATA_EN_MIN;
-      default: return '0;
+      0: result = TPHY_WRLAT_MIN;
+      2: result = TRDDATA_EN_MIN;
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] dfi_value(bfy_dfi_timing_t dfi, int unsigned index);
+    logic [APB_DATA_W-1:0] result;
     case (index)
-      0: return APB_DATA_W'(dfi.tphy_wrlat);
-      1: return APB_DATA_W'(dfi.tphy_wrdata);
-      2: return APB_DATA_W'(dfi.trddata_en);
-      default: return APB_DATA_W'(dfi.tphy_rdlat);
+      0: result = APB_DATA_W'(dfi.tphy_wrlat);
+      1: result = APB_DATA_W'(dfi.tphy_wrdata);
+      2: result = APB_DATA_W'(dfi.trddata_en);
+      default: result = APB_DATA_W'(dfi.tphy_rdlat);
     endcase
+    return result;
   endfunction
 
   function automatic bfy_dfi_timing_t dfi_update(bfy_dfi_timing_t dfi, int unsigned index,

@@ -140,15 +140,17 @@ module bfy_refresh
 
   // MRS order MR3 MR6 MR5 MR4 MR2 MR1 MR0
   function automatic logic [STEP_W-1:0] mrs_register(input logic [STEP_W-1:0] step);
+    logic [STEP_W-1:0] mr_num;
     case (step)
-      3'd0: return 3'd3;
-      3'd1: return 3'd6;
-      3'd2: return 3'd5;
-      3'd3: return 3'd4;
-      3'd4: return 3'd2;
-      3'd5: return 3'd1;
-      default: return 3'd0;
+      3'd0: mr_num = 3'd3;
+      3'd1: mr_num = 3'd6;
+      3'd2: mr_num = 3'd5;
+      3'd3: mr_num = 3'd4;
+      3'd4: mr_num = 3'd2;
+      3'd5: mr_num = 3'd1;
+      default: mr_num = 3'd0;
     endcase
+    return mr_num;
   endfunction
 
   function automatic logic [T_LONG_W-1:0] wait_step(input logic [T_LONG_W-1:0] remain);
