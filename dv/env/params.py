@@ -11,7 +11,8 @@ API
         p.T_RESET_CYC, p.tphy_wrlat, ... and p.mr (list of 7), p.part (list
         of 8 bank masks), p.name. p.copy(**changes) returns a changed copy
         (keyword names as above, plus mr= and part=). p.register_writes()
-        lists (register name, value) in programming order.
+        lists (register name, value) in programming order from the reset
+        state, emptying every changed partition before the masks are written.
     SetName, SETS
         The three sets of the tests as an enum, so that parametrized cocotb
         tests carry short names (set_name=jedec, cl22, short).
@@ -132,6 +133,9 @@ class Params:
         writes = [(f"TIMING[{i}]", self.timing[name]) for i, name in enumerate(TIMING_NAMES)]
         writes += [(reg, self.dfi[name]) for reg, name in zip(DFI_REGS, DFI_NAMES)]
         writes += [(f"MR[{m}]", value) for m, value in enumerate(self.mr)]
+
+        # Empty the changed partitions first, because a mask that takes a bank another requestor still owns is refused.
+        writes += [(f"PART[{r}]", 0) for r, mask in enumerate(self.part) if mask != RESET_PART[r]]
         writes += [(f"PART[{r}]", mask) for r, mask in enumerate(self.part)]
         return writes
 

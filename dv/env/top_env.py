@@ -29,6 +29,9 @@ API
     env.axi_listeners
         Callables f(port, channel, cycle, fields) for every AXI handshake
         (channel "aw", "w", "b", "ar", "r"; fields as passed to the scoreboard).
+    env.cycle_listeners
+        Callables f(cycle) called once per cycle after that cycle's DFI
+        commands and AXI handshakes have been passed on.
     env.final_checks(check_dram=True)      scoreboards, checker, PHY, monitor registers
     env.summary() -> text
 """
@@ -103,6 +106,7 @@ class Env:
         self.sb = [PortScoreboard(r, self.part[r], background=background_line) for r in range(NUM_PORTS)]
         self.rank.on_fault = self._read_fault
         self.axi_listeners = []
+        self.cycle_listeners = []
         self.monitors = [_PortMonitor(dut, r, self._axi_event) for r in range(NUM_PORTS)]
         self.axi = []
         self.apb = None
@@ -171,6 +175,8 @@ class Env:
             self.cycle = phy.cycle
             for monitor in monitors:
                 monitor.sample(self.cycle)
+            for listener in self.cycle_listeners:
+                listener(self.cycle)
             if self.cycle > self.max_cycles:
                 raise AssertionError(f"cycle watchdog: test still running after {self.max_cycles} cycles")
 
