@@ -9,7 +9,7 @@ SVA_F := rtl/bfy_dmc_sva.f
 SCHED_F := rtl/bfy_sched.f
 LINT_VLT := rtl/lint/bfy_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr netlist clean
 
 all: lint elab test
 
@@ -67,6 +67,10 @@ synth:
 
 pnr:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr
+
+# Netlist from make synth: Icarus reset check and the smoke test on Verilator, outside CI
+netlist:
+	$(PYTHON) scripts/netlist_check.py --syn-dir $(abspath $(BUILD))/syn --build-dir $(abspath $(BUILD))/netlist
 
 # Line, branch and cover point coverage over the unit and top-level tests
 coverage:

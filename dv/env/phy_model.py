@@ -102,9 +102,11 @@ class DramRank:
         self.tphy_rdlat = params.tphy_rdlat
         self.tphy_wrdata = params.tphy_wrdata
 
-        # Fixed PHY pipeline delays, trained once against the programmed CL and CWL.
+        # Fixed PHY pipeline delays, trained once against the programmed CL and the DRAM's CWL.
+        # The write side uses MR2, because a set may hold a larger CWL register value than MR2
+        # encodes, to keep tphy_wrlat + tphy_wrdata at or below it.
         self.read_offset = params.trddata_en + params.tphy_rdlat - params.CL
-        self.write_offset = params.tphy_wrlat + params.tphy_wrdata - params.CWL
+        self.write_offset = params.tphy_wrlat + params.tphy_wrdata - mr2_cwl(params.mr[2])
 
         self.mr = list(params.mr)
         self.storage = {}

@@ -208,3 +208,15 @@ def test_utilization_counts_data_clocks():
     rank.assert_clean()
     assert rank.busy_clocks == 32
     assert rank.utilization() == pytest.approx(32 / (4 * 30))
+
+
+def test_write_data_at_dfi_latency_with_cwl_above_mr2():
+    p = param_sets.load("write_latency_max")
+    assert p.CWL == p.tphy_wrlat + p.tphy_wrdata and mr2_cwl(p.mr[2]) < p.CWL
+    rank = DramRank(p)
+    ctrl = ScriptedController(p, rank)
+    ctrl.act(0, 2, 40)
+    ctrl.wr(p.tRCD, 2, 6, pattern(3))
+    ctrl.run((p.tRCD + p.CWL) // 4 + 8)
+    rank.assert_clean()
+    assert rank.line(2, 40, 6) == pattern(3)
