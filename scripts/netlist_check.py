@@ -8,6 +8,7 @@ import re
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ElementTree
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP = "bfy_dmc_top"
@@ -215,30 +216,62 @@ def xcheck(netlist, models, build_dir, after_cycles):
     return final[0].startswith("xcheck: PASS"), final[0]
 
 
+def build_smoke(sources, build_dir):
+    """Child process: Verilator build of the netlist for the cocotb testbench"""
+    from cocotb_tools import runner as cocotb_runner
+
+    # Two compile jobs, the share of a shared machine.
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    runner = cocotb_runner.get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=TOP,
+        build_dir=build_dir,
+        build_args=["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
+                    "--x-assign", "unique", "--x-initial", "unique"],
+        timescale=("1ps", "1ps"),
+        always=True,
+        log_file=os.path.join(build_dir, "build.log"),
+    )
+
+
 def smoke(netlist, models, build_dir):
     say(f"Verilator: {SMOKE_MODULE} on the netlist with the cell models")
-    file_list = os.path.join(build_dir, "netlist.f")
-    with open(file_list, "w", encoding="utf-8") as handle:
-        handle.write("\n".join([netlist] + models) + "\n")
-    no_checkers = os.path.join(build_dir, "no_checkers.f")
-    if os.path.exists(no_checkers):
-        os.remove(no_checkers)
-    log_path = os.path.join(build_dir, "smoke.log")
-    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--build-dir", os.path.join(build_dir, "top"),
-               "--file-list", file_list, "--sva-list", no_checkers, "-k", SMOKE_MODULE, "--no-unit", "-j", "1"]
-    code, seconds = run_logged(command, log_path, SMOKE_TIMEOUT_S)
-    say(f"Verilator build and run took {seconds:.0f} s, log {os.path.relpath(log_path, ROOT)}")
-    with open(log_path, encoding="utf-8", errors="replace") as handle:
-        lines = [line.rstrip() for line in handle]
-    for line in lines:
-        if line.startswith(("top: PASS", "top: FAIL")) or re.match(r"^\d+ passed, \d+ failed", line):
-            print(line, flush=True)
-    passed = [line for line in lines if line.startswith(f"top: PASS {SMOKE_MODULE}.")]
+    sim_dir = os.path.join(build_dir, "top")
+    os.makedirs(sim_dir, exist_ok=True)
+    build_log = os.path.join(build_dir, "smoke_build.log")
+    command = [sys.executable, os.path.abspath(__file__), "--build-smoke", sim_dir, "--netlist", netlist]
+    code, seconds = run_logged(command, build_log, SMOKE_TIMEOUT_S)
+    say(f"Verilator build took {seconds:.0f} s, log {os.path.relpath(build_log, ROOT)}")
+    if code != 0:
+        return False, "Verilator build " + ("timed out" if code is None else f"failed with exit code {code}")
+
+    test_dir = os.path.join(build_dir, "run_" + SMOKE_MODULE)
+    os.makedirs(test_dir, exist_ok=True)
+    results = os.path.join(test_dir, "results.xml")
+    if os.path.exists(results):
+        os.remove(results)
+    run_log = os.path.join(build_dir, "smoke_run.log")
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--simulate", SMOKE_MODULE,
+               "--build-dir", sim_dir, "--toplevel", TOP, "--test-dir", test_dir]
+    code, seconds = run_logged(command, run_log, SMOKE_TIMEOUT_S)
+    say(f"Verilator run took {seconds:.0f} s, log {os.path.relpath(run_log, ROOT)}")
     if code is None:
         return False, "Verilator run timed out"
-    if code != 0 or not passed:
-        return False, f"{SMOKE_MODULE} did not pass on the netlist (exit code {code})"
-    return True, passed[0]
+    if not os.path.exists(results):
+        return False, f"no results from {SMOKE_MODULE} (exit code {code})"
+    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    failed = [case.get("name") for case in cases
+              if any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))]
+    if not cases or failed:
+        return False, f"{SMOKE_MODULE}: {len(cases)} tests, failed or skipped: {', '.join(failed) or 'none ran'}"
+    spans = []
+    for case in cases:
+        properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+        sim_ns = float(properties.get("sim_time_duration") or case.get("sim_time_ns") or 0)
+        spans.append(f"{case.get('name')} {sim_ns * 1000 / (2 * CLK_HALF_PS):.0f} cycles")
+    cycles = ", ".join(spans)
+    return True, f"{SMOKE_MODULE} passed ({cycles})"
 
 
 def main():
@@ -248,7 +281,19 @@ def main():
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "netlist"))
     parser.add_argument("--cycles", type=int, default=200, help="cycles checked after the reset release in Icarus")
     parser.add_argument("--skip-smoke", action="store_true", help="run only the Icarus check (the target then fails)")
+    parser.add_argument("--build-smoke", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
+    args.build_dir = os.path.abspath(args.build_dir)
+    args.syn_dir = os.path.abspath(args.syn_dir)
+    if args.netlist:
+        args.netlist = os.path.abspath(args.netlist)
+
+    if args.build_smoke:
+        models = cell_models()
+        if models is None or not args.netlist:
+            return 1
+        build_smoke([args.netlist] + models, args.build_smoke)
+        return 0
     os.makedirs(args.build_dir, exist_ok=True)
 
     netlist = find_netlist(args.netlist, args.syn_dir)
