@@ -4,6 +4,7 @@ rtl/sva/bfy_arbiter_sva.sv
 rtl/sva/bfy_axi_port_sva.sv
 rtl/sva/bfy_bank_timer_sva.sv
 rtl/sva/bfy_cmd_gen_sva.sv
+rtl/sva/bfy_column_spacing_sva.sv
 rtl/sva/bfy_fifo_sva.sv
 rtl/sva/bfy_lat_mon_sva.sv
 rtl/sva/bfy_port_rd_back_sva.sv

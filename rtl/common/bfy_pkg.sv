@@ -240,12 +240,11 @@ package bfy_pkg;
     logic [LINE_W-1:0]    data;
   } bfy_rline_t;
 
-  // staged write line offered by a port
+  // write line read from a port's buffer, mask high for unwritten bytes
   typedef struct packed {
-    logic                   valid;
     logic [LINE_W-1:0]      data;
     logic [LINE_MASK_W-1:0] mask;
-  } bfy_wstage_t;
+  } bfy_wline_t;
 
   // register map, byte offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

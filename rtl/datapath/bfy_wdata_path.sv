@@ -10,8 +10,9 @@ module bfy_wdata_path
     input  bfy_dfi_timing_t                                 cfg_dfi_timing,
     // verilator lint_on UNUSEDSIGNAL
     input  bfy_issue_t      [NUM_PHASE-1:0]                 sched_issue,
-    input  bfy_wstage_t     [  NUM_REQ-1:0]                 port_wdp_wstage,
-    output logic            [  NUM_REQ-1:0]                 wdp_port_wstage_take,
+    output logic            [  NUM_REQ-1:0]                 wdp_port_line_read,
+    output logic            [BUF_IDX_W-1:0]                 wdp_port_line_idx,
+    input  bfy_wline_t      [  NUM_REQ-1:0]                 port_wdp_line,
     output logic            [  NUM_REQ-1:0]                 wdp_port_wr_done,
     output logic            [NUM_PHASE-1:0]                 dfi_wrdata_en,
     output logic            [NUM_PHASE-1:0][DFI_DATA_W-1:0] dfi_wrdata,
@@ -27,102 +28,110 @@ module bfy_wdata_path
 
   localparam int unsigned EN_FUTURE_LEN = NUM_PHASE + WRLAT_MAX - LEAD_CLOCKS;
   localparam int unsigned EN_IDX_W = $clog2(EN_FUTURE_LEN);
-  localparam int unsigned DATA_FUTURE_LEN = NUM_PHASE + WRLAT_MAX + WRDATA_MAX - LEAD_CLOCKS;
-  localparam int unsigned DATA_IDX_W = $clog2(DATA_FUTURE_LEN);
 
-  // A line leaves the queue in the cycle before its first data clock, so it
-  // is held for at most (tphy_wrlat + tphy_wrdata) / 4 cycles. WRs are at
-  // least tCCD_S = 4 clocks apart, which bounds the lines held at once by
-  // ceil((63 + 15) / 4) = 20 at the field maxima.
-  localparam int unsigned QUEUE_DEPTH = (WRLAT_MAX + WRDATA_MAX + NUM_PHASE - 1) / NUM_PHASE;
+  // The line is read two cycles before its first data clock. The tag of a WR
+  // waits at most (3 + 63 + 15) / 4 - 2 = 18 cycles for that, and WRs are at
+  // least one cycle apart, so 18 tags cover the field maxima.
+  localparam int unsigned OFFSET_W = $clog2(NUM_PHASE + WRLAT_MAX + WRDATA_MAX);
+  localparam int unsigned QUEUE_DEPTH = (NUM_PHASE - 1 + WRLAT_MAX + WRDATA_MAX) / NUM_PHASE - 2;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned WAIT_W = OFFSET_W - PHASE_W;
+  localparam logic [WAIT_W-1:0] READ_LEAD = WAIT_W'(2'd2);
 
   typedef logic [NUM_PHASE-1:0][DFI_DATA_W-1:0] chunk_data_t;
   typedef logic [NUM_PHASE-1:0][DFI_MASK_W-1:0] chunk_mask_t;
 
   typedef struct packed {
-    logic [REQ_W-1:0]       req;
-    logic [LINE_MASK_W-1:0] mask;
-    logic [LINE_W-1:0]      data;
-  } wline_t;
+    logic [REQ_W-1:0]     req;
+    logic [BUF_IDX_W-1:0] buf_idx;
+    logic [PHASE_W-1:0]   phase;
+  } wtag_t;
 
-  logic                                         wr_issue_valid;
-  logic   [        PHASE_W-1:0]                 wr_issue_phase;
-  logic   [          REQ_W-1:0]                 wr_issue_req;
+  logic                                           wr_issue_valid;
+  logic       [      PHASE_W-1:0]                 wr_issue_phase;
+  logic       [        REQ_W-1:0]                 wr_issue_req;
+  logic       [    BUF_IDX_W-1:0]                 wr_issue_idx;
+  logic       [     OFFSET_W-1:0]                 data_offset;
+  logic       [       WAIT_W-1:0]                 read_wait;
+  logic                                           read_direct;
 
-  logic                                         queue_push;
-  wline_t                                       queue_in;
+  logic                                           queue_push;
+  wtag_t                                          queue_in;
   // verilator lint_off UNUSEDSIGNAL
   // Queue flags are read only by the bound checker.
-  logic                                         queue_ready;
-  logic                                         queue_valid;
+  logic                                           queue_ready;
+  logic                                           queue_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                         queue_pop;
-  wline_t                                       queue_head;
-  logic   [  QUEUE_COUNT_W-1:0]                 queue_count;
+  logic                                           queue_pop;
+  wtag_t                                          queue_head;
+  logic       [QUEUE_COUNT_W-1:0]                 queue_count;
+  logic       [  QUEUE_DEPTH-1:0]                 read_due_d;
+  logic       [  QUEUE_DEPTH-1:0]                 read_due_q;
 
-  logic   [       EN_IDX_W-1:0]                 en_idx;
-  logic   [  EN_FUTURE_LEN-1:0]                 en_future_d;
-  logic   [  EN_FUTURE_LEN-1:0]                 en_future_q;
-  logic   [      NUM_PHASE-1:0]                 en_now_q;
-  logic   [    2*NUM_PHASE-1:0]                 en_window;
-  logic   [      NUM_PHASE-1:0]                 en_d;
-  logic   [      NUM_PHASE-1:0]                 en_q;
+  logic                                           read_now;
+  wtag_t                                          read_tag;
+  logic                                           fetch_valid_q;
+  logic       [        REQ_W-1:0]                 fetch_req_q;
+  logic       [      PHASE_W-1:0]                 fetch_phase_q;
 
-  logic   [     DATA_IDX_W-1:0]                 data_idx;
-  logic   [DATA_FUTURE_LEN-1:0]                 data_future_d;
-  logic   [DATA_FUTURE_LEN-1:0]                 data_future_q;
-  logic                                         data_start;
-  logic   [        PHASE_W-1:0]                 data_start_phase;
+  logic       [     EN_IDX_W-1:0]                 en_idx;
+  logic       [EN_FUTURE_LEN-1:0]                 en_future_d;
+  logic       [EN_FUTURE_LEN-1:0]                 en_future_q;
+  logic       [    NUM_PHASE-1:0]                 en_now_q;
+  logic       [  2*NUM_PHASE-1:0]                 en_window;
+  logic       [    NUM_PHASE-1:0]                 en_d;
+  logic       [    NUM_PHASE-1:0]                 en_q;
 
-  logic   [      NUM_PHASE-1:0][DFI_DATA_W-1:0] head_data;
-  logic   [      NUM_PHASE-1:0][DFI_MASK_W-1:0] head_mask;
-  logic   [      NUM_PHASE-1:0][DFI_DATA_W-1:0] rot_data;
-  logic   [      NUM_PHASE-1:0][DFI_MASK_W-1:0] rot_mask;
-  logic   [      NUM_PHASE-1:0]                 carry_phase_d;
-  logic   [      NUM_PHASE-1:0]                 carry_phase_q;
-  logic                                         carry_done_d;
-  logic                                         carry_done_q;
-  logic   [          REQ_W-1:0]                 carry_req_q;
-  logic   [      NUM_PHASE-1:0][DFI_DATA_W-1:0] carry_data_q;
-  logic   [      NUM_PHASE-1:0][DFI_MASK_W-1:0] carry_mask_q;
+  logic                                           data_start;
+  logic       [      PHASE_W-1:0]                 data_start_phase;
+  bfy_wline_t                                     fetch_line;
+  logic       [    NUM_PHASE-1:0][DFI_DATA_W-1:0] line_data;
+  logic       [    NUM_PHASE-1:0][DFI_MASK_W-1:0] line_mask;
+  logic       [    NUM_PHASE-1:0][DFI_DATA_W-1:0] rot_data;
+  logic       [    NUM_PHASE-1:0][DFI_MASK_W-1:0] rot_mask;
+  logic       [    NUM_PHASE-1:0]                 carry_phase_d;
+  logic       [    NUM_PHASE-1:0]                 carry_phase_q;
+  logic                                           carry_done_d;
+  logic                                           carry_done_q;
+  logic       [        REQ_W-1:0]                 carry_req_q;
+  logic       [    NUM_PHASE-1:0][DFI_DATA_W-1:0] carry_data_q;
+  logic       [    NUM_PHASE-1:0][DFI_MASK_W-1:0] carry_mask_q;
 
-  logic   [      NUM_PHASE-1:0][DFI_DATA_W-1:0] wrdata_d;
-  logic   [      NUM_PHASE-1:0][DFI_DATA_W-1:0] wrdata_q;
-  logic   [      NUM_PHASE-1:0][DFI_MASK_W-1:0] wrmask_d;
-  logic   [      NUM_PHASE-1:0][DFI_MASK_W-1:0] wrmask_q;
-  logic   [        NUM_REQ-1:0]                 wr_done_d;
-  logic   [        NUM_REQ-1:0]                 wr_done_q;
+  logic       [    NUM_PHASE-1:0][DFI_DATA_W-1:0] wrdata_d;
+  logic       [    NUM_PHASE-1:0][DFI_DATA_W-1:0] wrdata_q;
+  logic       [    NUM_PHASE-1:0][DFI_MASK_W-1:0] wrmask_d;
+  logic       [    NUM_PHASE-1:0][DFI_MASK_W-1:0] wrmask_q;
+  logic       [      NUM_REQ-1:0]                 wr_done_d;
+  logic       [      NUM_REQ-1:0]                 wr_done_q;
 
   // find the WR on the issue bus, at most one per cycle
   always_comb begin
     wr_issue_valid = 1'b0;
     wr_issue_phase = '0;
     wr_issue_req   = '0;
+    wr_issue_idx   = '0;
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
       if (sched_issue[p].valid && (sched_issue[p].cmd == CMD_WR)) begin
         wr_issue_valid = 1'b1;
         wr_issue_phase = PHASE_W'(p);
         wr_issue_req   = sched_issue[p].req;
+        wr_issue_idx   = sched_issue[p].buf_idx;
       end
     end
   end
 
-  // take the staged line in the WR cycle
-  always_comb begin
-    wdp_port_wstage_take = '0;
-    wdp_port_wstage_take[wr_issue_req] = wr_issue_valid;
-  end
+  // place the first data clock and the line read two cycles ahead of it
+  assign data_offset = OFFSET_W'(wr_issue_phase) + OFFSET_W'(cfg_dfi_timing.tphy_wrlat)
+      + OFFSET_W'(cfg_dfi_timing.tphy_wrdata);
+  assign read_wait = data_offset[OFFSET_W-1:PHASE_W] - READ_LEAD;
+  assign read_direct = wr_issue_valid && (read_wait == '0);
 
-  assign queue_push = wr_issue_valid;
-  assign queue_in = '{
-          req: wr_issue_req,
-          mask: port_wdp_wstage[wr_issue_req].mask,
-          data: port_wdp_wstage[wr_issue_req].data
-      };
+  // queue the tags of WRs that read later
+  assign queue_push = wr_issue_valid && (read_wait != '0);
+  assign queue_in = '{req: wr_issue_req, buf_idx: wr_issue_idx, phase: data_offset[PHASE_W-1:0]};
 
   bfy_fifo #(
-      .WIDTH($bits(wline_t)),
+      .WIDTH($bits(wtag_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk     (clk),
@@ -136,24 +145,61 @@ module bfy_wdata_path
       .count   (queue_count)
   );
 
-  // Both schedules count clocks from the cycle after next, where the
+  // A bit per waiting tag marks its read cycle, and tags leave in WR order
+  // because their read cycles rise with their WR clocks.
+  always_comb begin
+    read_due_d = read_due_q >> 1;
+    for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
+      if (queue_push && (read_wait == WAIT_W'(k + 1))) begin
+        read_due_d[k] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_due_q <= '0;
+    end else begin
+      read_due_q <= read_due_d;
+    end
+  end
+
+  assign queue_pop = read_due_q[0];
+
+  // request the line from its port
+  assign read_now  = queue_pop || read_direct;
+  assign read_tag  = queue_pop ? queue_head : queue_in;
+
+  always_comb begin
+    wdp_port_line_read = '0;
+    wdp_port_line_read[read_tag.req] = read_now;
+  end
+
+  assign wdp_port_line_idx = read_tag.buf_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      fetch_req_q   <= '0;
+      fetch_phase_q <= '0;
+    end else begin
+      fetch_valid_q <= read_now;
+      if (read_now) begin
+        fetch_req_q   <= read_tag.req;
+        fetch_phase_q <= read_tag.phase;
+      end
+    end
+  end
+
+  // The enable schedule counts clocks from the cycle after next, where the
   // earliest burst (tphy_wrlat 8 at phase 0) can start.
   assign en_idx = EN_IDX_W'(wr_issue_phase) + cfg_dfi_timing.tphy_wrlat - EN_IDX_W'(LEAD_CLOCKS);
-  assign data_idx = DATA_IDX_W'(wr_issue_phase) + DATA_IDX_W'(cfg_dfi_timing.tphy_wrlat)
-      + DATA_IDX_W'(cfg_dfi_timing.tphy_wrdata) - DATA_IDX_W'(LEAD_CLOCKS);
 
-  // schedule enable and data starts
   always_comb begin
-    en_future_d   = en_future_q >> NUM_PHASE;
-    data_future_d = data_future_q >> NUM_PHASE;
+    en_future_d = en_future_q >> NUM_PHASE;
     for (int unsigned k = 0; k < EN_FUTURE_LEN; k++) begin
       if (wr_issue_valid && (en_idx == EN_IDX_W'(k))) begin
         en_future_d[k] = 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < DATA_FUTURE_LEN; k++) begin
-      if (wr_issue_valid && (data_idx == DATA_IDX_W'(k))) begin
-        data_future_d[k] = 1'b1;
       end
     end
   end
@@ -169,42 +215,29 @@ module bfy_wdata_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_future_q   <= '0;
-      data_future_q <= '0;
-      en_now_q      <= '0;
-      en_q          <= '0;
+      en_future_q <= '0;
+      en_now_q    <= '0;
+      en_q        <= '0;
     end else begin
-      en_future_q   <= en_future_d;
-      data_future_q <= data_future_d;
-      en_now_q      <= en_future_q[NUM_PHASE-1:0];
-      en_q          <= en_d;
+      en_future_q <= en_future_d;
+      en_now_q    <= en_future_q[NUM_PHASE-1:0];
+      en_q        <= en_d;
     end
   end
 
-  // locate a data burst starting next cycle
-  always_comb begin
-    data_start       = 1'b0;
-    data_start_phase = '0;
-    for (int unsigned q = 0; q < NUM_PHASE; q++) begin
-      if (data_future_q[q] && !data_start) begin
-        data_start       = 1'b1;
-        data_start_phase = PHASE_W'(q);
-      end
-    end
-  end
-
-  assign queue_pop = data_start;
-
-  // rotate the head line so chunk 0 lands on the start phase
-  assign head_data = chunk_data_t'(queue_head.data);
-  assign head_mask = chunk_mask_t'(queue_head.mask);
+  // rotate the fetched line so chunk 0 lands on the start phase
+  assign data_start = fetch_valid_q;
+  assign data_start_phase = fetch_phase_q;
+  assign fetch_line = port_wdp_line[fetch_req_q];
+  assign line_data = chunk_data_t'(fetch_line.data);
+  assign line_mask = chunk_mask_t'(fetch_line.mask);
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_PHASE; q++) begin
       logic [PHASE_W-1:0] chunk;
       chunk       = PHASE_W'(q) - data_start_phase;
-      rot_data[q] = head_data[chunk];
-      rot_mask[q] = head_mask[chunk];
+      rot_data[q] = line_data[chunk];
+      rot_mask[q] = line_mask[chunk];
     end
   end
 
@@ -230,7 +263,7 @@ module bfy_wdata_path
   always_comb begin
     wr_done_d = '0;
     if (data_start && (data_start_phase == '0)) begin
-      wr_done_d[queue_head.req] = 1'b1;
+      wr_done_d[fetch_req_q] = 1'b1;
     end else if (carry_done_q) begin
       wr_done_d[carry_req_q] = 1'b1;
     end
@@ -247,19 +280,27 @@ module bfy_wdata_path
       carry_done_q  <= carry_done_d;
       wr_done_q     <= wr_done_d;
       if (data_start) begin
-        carry_req_q <= queue_head.req;
+        carry_req_q <= fetch_req_q;
       end
     end
   end
 
-  // hold the tail chunks and drive the data pins
-  always_ff @(posedge clk) begin
-    if (data_start) begin
-      carry_data_q <= rot_data;
-      carry_mask_q <= rot_mask;
+  // Hold the tail chunks and drive the data pins. Both are cleared by reset
+  // so that no burst of before the reset can reach the pins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_data_q <= '0;
+      carry_mask_q <= '0;
+      wrdata_q     <= '0;
+      wrmask_q     <= '0;
+    end else begin
+      if (data_start) begin
+        carry_data_q <= rot_data;
+        carry_mask_q <= rot_mask;
+      end
+      wrdata_q <= wrdata_d;
+      wrmask_q <= wrmask_d;
     end
-    wrdata_q <= wrdata_d;
-    wrmask_q <= wrmask_d;
   end
 
   assign dfi_wrdata_en = en_q;
@@ -267,8 +308,9 @@ module bfy_wdata_path
   assign dfi_wrdata_mask = wrmask_q;
   assign wdp_port_wr_done = wr_done_q;
 
-  assign wdp_regs_idle = !wr_issue_valid && (queue_count == '0) && (en_future_q == '0)
-      && (en_now_q == '0) && (en_q == '0) && (data_future_q == '0) && !carry_done_q
-      && (wr_done_q == '0);
+  // busy until the cycle after the last data clock
+  assign wdp_regs_idle = !wr_issue_valid && (queue_count == '0) && (read_due_q == '0)
+      && !fetch_valid_q && (en_future_q == '0) && (en_now_q == '0) && (en_q == '0)
+      && !carry_done_q && (wr_done_q == '0);
 
 endmodule

@@ -16,6 +16,7 @@ module bfy_port_burst_info
 );
 
   localparam int unsigned PAGE_W = 12;
+  localparam int unsigned PAGE_LINES = 1 << (PAGE_W - LINE_OFFSET_W);
   localparam logic [AXI_SIZE_W-1:0] MAX_SIZE = AXI_SIZE_W'($clog2(AXI_STRB_W));
 
   logic [PAGE_W-1:0] size_mask;
@@ -24,6 +25,7 @@ module bfy_port_burst_info
   logic [NLINES_W-1:0] incr_lines;
   logic [NLINES_W-1:0] wrap_lines;
   logic wrap_len_ok;
+  logic page_revisit;
   logic bad_burst;
   logic out_of_range;
 
@@ -43,8 +45,13 @@ module bfy_port_burst_info
     // classify
     wrap_len_ok = (burst_len == 8'd1) || (burst_len == 8'd3) || (burst_len == 8'd7)
         || (burst_len == 8'd15);
+    // An INCR burst that wraps in its page and comes back to its first line
+    // would need that line twice. It takes a 4 KB crossing with 256 beats of
+    // 16 bytes, so it is refused rather than split.
+    page_revisit = (burst_type == AXI_BURST_INCR) && (incr_lines > NLINES_W'(PAGE_LINES));
     bad_burst = (burst_type == AXI_BURST_FIXED) || (burst_type == 2'b11)
-        || (burst_size > MAX_SIZE) || ((burst_type == AXI_BURST_WRAP) && !wrap_len_ok);
+        || (burst_size > MAX_SIZE) || ((burst_type == AXI_BURST_WRAP) && !wrap_len_ok)
+        || page_revisit;
     out_of_range = limit_none || |(burst_addr & limit_mask);
 
     if (out_of_range) begin

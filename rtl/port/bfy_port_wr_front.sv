@@ -1,4 +1,4 @@
-// AW and W acceptance, write buffer and line staging
+// AW and W acceptance and write buffer
 
 module bfy_port_wr_front
   import bfy_pkg::*;
@@ -7,40 +7,40 @@ module bfy_port_wr_front
     localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W,
     localparam int unsigned NLINES_W = 8
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic        [   AXI_ID_W-1:0] s_axi_awid,
-    input  logic        [ AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  logic        [  AXI_LEN_W-1:0] s_axi_awlen,
-    input  logic        [ AXI_SIZE_W-1:0] s_axi_awsize,
-    input  logic        [AXI_BURST_W-1:0] s_axi_awburst,
-    input  logic                          s_axi_awvalid,
-    output logic                          s_axi_awready,
-    input  logic        [ AXI_DATA_W-1:0] s_axi_wdata,
-    input  logic        [ AXI_STRB_W-1:0] s_axi_wstrb,
-    input  logic                          s_axi_wvalid,
-    output logic                          s_axi_wready,
-    input  logic                          port_wrf_aw_open,
-    input  logic                          port_wrf_w_open,
-    input  logic        [ AXI_ADDR_W-1:0] map_front_limit,
-    input  logic                          map_front_none,
-    output logic                          wrf_str_line_valid,
-    output logic        [LINE_ADDR_W-1:0] wrf_str_line_addr,
-    output logic        [  BUF_IDX_W-1:0] wrf_str_line_idx,
-    input  logic                          str_wrf_line_take,
-    output logic                          port_sched_wstage_valid,
-    output bfy_wstage_t                   port_wdp_wstage,
-    input  logic                          wdp_port_wstage_take,
-    input  logic                          wdp_port_wr_done,
-    output logic                          wrf_wrb_desc_valid,
-    output logic                          wrf_wrb_desc_data_done,
-    output logic        [   AXI_ID_W-1:0] wrf_wrb_desc_id,
-    output logic        [ AXI_RESP_W-1:0] wrf_wrb_desc_resp,
-    output logic        [   NLINES_W-1:0] wrf_wrb_desc_lines,
-    input  logic                          wrb_wrf_burst_next,
-    input  logic                          wrb_wrf_burst_done,
-    output logic                          wrf_port_data_pending,
-    output logic                          wrf_port_line_idle
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic       [   AXI_ID_W-1:0] s_axi_awid,
+    input  logic       [ AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic       [  AXI_LEN_W-1:0] s_axi_awlen,
+    input  logic       [ AXI_SIZE_W-1:0] s_axi_awsize,
+    input  logic       [AXI_BURST_W-1:0] s_axi_awburst,
+    input  logic                         s_axi_awvalid,
+    output logic                         s_axi_awready,
+    input  logic       [ AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic       [ AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                         s_axi_wvalid,
+    output logic                         s_axi_wready,
+    input  logic                         port_wrf_aw_open,
+    input  logic                         port_wrf_w_open,
+    input  logic       [ AXI_ADDR_W-1:0] map_front_limit,
+    input  logic                         map_front_none,
+    output logic                         wrf_str_line_valid,
+    output logic       [LINE_ADDR_W-1:0] wrf_str_line_addr,
+    output logic       [  BUF_IDX_W-1:0] wrf_str_line_idx,
+    input  logic                         str_wrf_line_take,
+    input  logic                         wdp_port_line_read,
+    input  logic       [  BUF_IDX_W-1:0] wdp_port_line_idx,
+    output bfy_wline_t                   port_wdp_line,
+    input  logic                         wdp_port_wr_done,
+    output logic                         wrf_wrb_desc_valid,
+    output logic                         wrf_wrb_desc_data_done,
+    output logic       [   AXI_ID_W-1:0] wrf_wrb_desc_id,
+    output logic       [ AXI_RESP_W-1:0] wrf_wrb_desc_resp,
+    output logic       [   NLINES_W-1:0] wrf_wrb_desc_lines,
+    input  logic                         wrb_wrf_burst_next,
+    input  logic                         wrb_wrf_burst_done,
+    output logic                         wrf_port_data_pending,
+    output logic                         wrf_port_line_idle
 );
 
   localparam int unsigned DEPTH = PORT_WR_OUTSTANDING;
@@ -79,7 +79,6 @@ module bfy_port_wr_front
   logic [LINES-1:0] complete_q;
   logic [LINE_PTR_W-1:0] line_alloc_q;
   logic [LINE_PTR_W-1:0] line_enter_q;
-  logic [LINE_PTR_W-1:0] line_stage_q;
   logic [LINE_PTR_W-1:0] line_done_q;
   logic line_room;
 
@@ -103,12 +102,9 @@ module bfy_port_wr_front
   logic [LANE_W-1:0] beat_lane;
   logic [LINE_MASK_W-1:0] lane_strb;
 
-  // staging
-  logic stage_valid_q;
-  logic [LINE_PTR_W-1:0] stage_next;
-  logic stage_load;
-  logic [LINE_W-1:0] stage_data;
-  logic [LINE_MASK_W-1:0] stage_strb;
+  // line read for the write data path
+  logic [LINE_W-1:0] read_data;
+  logic [LINE_MASK_W-1:0] read_strb;
 
   // classify the burst on acceptance
   bfy_port_burst_info u_info (
@@ -199,9 +195,9 @@ module bfy_port_wr_front
       .wr_addr   (beat_idx),
       .wr_byte_en(lane_strb),
       .wr_data   ({BEATS_PER_LINE{s_axi_wdata}}),
-      .rd_en     (stage_load),
-      .rd_addr   (stage_next[BUF_IDX_W-1:0]),
-      .rd_data   (stage_data)
+      .rd_en     (wdp_port_line_read),
+      .rd_addr   (wdp_port_line_idx),
+      .rd_data   (read_data)
   );
 
   bfy_ram_1r1w #(
@@ -214,9 +210,9 @@ module bfy_port_wr_front
       .wr_addr   (beat_idx),
       .wr_byte_en(beat_alloc ? {LINE_MASK_W{1'b1}} : lane_strb),
       .wr_data   (lane_strb),
-      .rd_en     (stage_load),
-      .rd_addr   (stage_next[BUF_IDX_W-1:0]),
-      .rd_data   (stage_strb)
+      .rd_en     (wdp_port_line_read),
+      .rd_addr   (wdp_port_line_idx),
+      .rd_data   (read_strb)
   );
 
   // line bookkeeping on each beat
@@ -251,22 +247,9 @@ module bfy_port_wr_front
   assign wrf_str_line_addr = line_addr_q[line_enter_q[BUF_IDX_W-1:0]];
   assign wrf_str_line_idx = line_enter_q[BUF_IDX_W-1:0];
 
-  // stage the oldest line that has entered the stream and not been taken
-  always_comb begin
-    stage_next = wdp_port_wstage_take ? line_stage_q + 1'b1 : line_stage_q;
-    stage_load = (!stage_valid_q || wdp_port_wstage_take) && (stage_next != line_enter_q);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else if (stage_load || wdp_port_wstage_take) begin
-      stage_valid_q <= stage_load;
-    end
-  end
-
-  assign port_sched_wstage_valid = stage_valid_q;
-  assign port_wdp_wstage = '{valid: stage_valid_q, data: stage_data, mask: ~stage_strb};
+  // A line stays taken until its data has left, so the write data path
+  // reads it through the buffer's read port in its own time.
+  assign port_wdp_line = '{data: read_data, mask: ~read_strb};
 
   // hand the B engine its burst
   assign resp_slot = resp_ptr_q[SLOT_W-1:0];
@@ -285,7 +268,6 @@ module bfy_port_wr_front
       count_q      <= '0;
       line_alloc_q <= '0;
       line_enter_q <= '0;
-      line_stage_q <= '0;
       line_done_q  <= '0;
     end else begin
       if (aw_take) begin
@@ -305,9 +287,6 @@ module bfy_port_wr_front
       end
       if (str_wrf_line_take) begin
         line_enter_q <= line_enter_q + 1'b1;
-      end
-      if (wdp_port_wstage_take) begin
-        line_stage_q <= line_stage_q + 1'b1;
       end
       if (wdp_port_wr_done) begin
         line_done_q <= line_done_q + 1'b1;

@@ -14,7 +14,6 @@ module bfy_cmd_gen
     input  logic                                        port_gen_acc_valid,
     input  bfy_access_t                                 port_gen_acc,
     output logic                                        gen_port_acc_ready,
-    input  logic                                        port_gen_wstage_valid,
     input  bfy_issue_t  [ NUM_PHASE-1:0]                sched_issue,
     input  logic        [NUM_BANK_P-1:0]                bank_gen_open,
     input  logic        [NUM_BANK_P-1:0][    ROW_W-1:0] bank_gen_row,
@@ -103,7 +102,6 @@ module bfy_cmd_gen
   // issue bus decode
   logic own_issue;
   logic own_column;
-  logic own_write;
 
   // access flow
   logic finish;
@@ -119,7 +117,6 @@ module bfy_cmd_gen
   logic next_hit;
   bfy_cmd_e next_cmd;
   logic [NUM_PHASE-1:0] next_ok;
-  logic next_staged;
   logic next_allowed;
   logic slot_free;
   logic enter_cancel;
@@ -136,7 +133,6 @@ module bfy_cmd_gen
   always_comb begin
     own_issue  = 1'b0;
     own_column = 1'b0;
-    own_write  = 1'b0;
     for (int unsigned p = 0; p < NUM_PHASE; p++) begin
       if (sched_issue[p].valid && (sched_issue[p].req == REQ_CODE)) begin
         if (row_command(sched_issue[p].cmd) || column_command(sched_issue[p].cmd)) begin
@@ -144,9 +140,6 @@ module bfy_cmd_gen
         end
         if (column_command(sched_issue[p].cmd)) begin
           own_column = 1'b1;
-        end
-        if (sched_issue[p].cmd == CMD_WR) begin
-          own_write = 1'b1;
         end
       end
     end
@@ -231,10 +224,6 @@ module bfy_cmd_gen
     end
   end
 
-  // The port takes its staged line in the cycle the WR is on DFI and stages the
-  // next one a cycle later, so its flag is stale for the next WR in that cycle.
-  assign next_staged = (next_cmd != CMD_WR) || (port_gen_wstage_valid && !own_write);
-
   // a refresh hold admits only pre-due RD and WR
   assign next_allowed = !hold_next || (column_command(next_cmd) && !cur_window_d);
 
@@ -248,7 +237,7 @@ module bfy_cmd_gen
 
   // the slot is free again once the command is on DFI or withdrawn
   assign slot_free = !cmd_wait_q || own_issue || withdraw || enter_cancel;
-  assign enter_d = cur_valid_d && slot_free && (next_ok != '0) && next_staged && next_allowed;
+  assign enter_d = cur_valid_d && slot_free && (next_ok != '0) && next_allowed;
   assign cmd_wait_d = enter_d || (cmd_wait_q && !slot_free);
 
   always_comb begin

@@ -49,8 +49,7 @@ module bfy_axi_port_sva
     input logic                          port_sched_acc_valid,
     input bfy_access_t                   port_sched_acc,
     input logic                          sched_port_acc_ready,
-    input logic                          port_sched_wstage_valid,
-    input logic                          wdp_port_wstage_take,
+    input logic                          wdp_port_line_read,
     input logic                          wdp_port_wr_done
 );
 
@@ -77,12 +76,14 @@ module bfy_axi_port_sva
   logic b_take;
   logic ar_take;
   logic r_take;
+  logic write_handoff;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
-  assign w_take  = s_axi_wvalid && s_axi_wready;
-  assign b_take  = s_axi_bvalid && s_axi_bready;
+  assign w_take = s_axi_wvalid && s_axi_wready;
+  assign b_take = s_axi_bvalid && s_axi_bready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
-  assign r_take  = s_axi_rvalid && s_axi_rready;
+  assign r_take = s_axi_rvalid && s_axi_rready;
+  assign write_handoff = port_sched_acc_valid && sched_port_acc_ready && port_sched_acc.write;
 
   // reference queues of burst lengths and IDs, in request order
   logic [RD_DEPTH-1:0][AXI_LEN_W-1:0] ar_len_q;
@@ -100,7 +101,8 @@ module bfy_axi_port_sva
   logic [COUNT_W-1:0] b_pending_q;
   logic [AXI_LEN_W-1:0] r_beat_q;
   logic [AXI_LEN_W-1:0] w_beat_q;
-  logic [COUNT_W-1:0] taken_q;
+  logic [COUNT_W-1:0] unread_q;
+  logic [COUNT_W-1:0] unsent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +117,8 @@ module bfy_axi_port_sva
       b_pending_q <= '0;
       r_beat_q    <= '0;
       w_beat_q    <= '0;
-      taken_q     <= '0;
+      unread_q    <= '0;
+      unsent_q    <= '0;
     end else begin
       if (ar_take) begin
         ar_len_q[ar_tail_q] <= s_axi_arlen;
@@ -146,7 +149,8 @@ module bfy_axi_port_sva
       wr_count_q <= wr_count_q + COUNT_W'(aw_take) - COUNT_W'(b_take);
       w_pending_q <= w_pending_q + COUNT_W'(aw_take) - COUNT_W'(w_take && s_axi_wlast);
       b_pending_q <= b_pending_q + COUNT_W'(w_take && s_axi_wlast) - COUNT_W'(b_take);
-      taken_q <= taken_q + COUNT_W'(wdp_port_wstage_take) - COUNT_W'(wdp_port_wr_done);
+      unread_q <= unread_q + COUNT_W'(write_handoff) - COUNT_W'(wdp_port_line_read);
+      unsent_q <= unsent_q + COUNT_W'(wdp_port_line_read) - COUNT_W'(wdp_port_wr_done);
     end
   end
 
@@ -231,7 +235,7 @@ module bfy_axi_port_sva
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       regs_port_drain && s_axi_arready |-> w_pending_q != '0);
 
-  // scheduler side holds its access and takes only staged lines
+  // scheduler side holds its access, and every write line is read once and then sent
   a_acc_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       port_sched_acc_valid && !sched_port_acc_ready |=> port_sched_acc_valid
@@ -239,12 +243,11 @@ module bfy_axi_port_sva
       port_sched_acc
   ));
 
-  a_take_staged :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      wdp_port_wstage_take |-> port_sched_wstage_valid);
+  a_read_after_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) wdp_port_line_read |-> unread_q != '0);
 
-  a_done_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) wdp_port_wr_done |-> taken_q != '0);
+  a_done_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) wdp_port_wr_done |-> unsent_q != '0);
 
 endmodule
 

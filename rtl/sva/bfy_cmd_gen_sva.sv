@@ -5,8 +5,8 @@ module bfy_cmd_gen_sva
 #(
     parameter int unsigned NUM_BG_P = NUM_BG,
     parameter int unsigned BANKS_PER_BG_P = BANKS_PER_BG,
-    // Cycles a current access may wait outside a refresh and with its data staged. The
-    // worst case with every timing register at its largest value is below 1,700.
+    // Cycles a current access may wait outside a refresh. The worst case with
+    // every timing register at its largest value is below 1,700.
     parameter int unsigned START_WAIT_LIMIT = 4096,
     localparam int unsigned NUM_BANK_P = NUM_BG_P * BANKS_PER_BG_P,
     localparam int unsigned TIMER_W = (NUM_BANK_P > 1) ? $clog2(NUM_BANK_P) : 1,
@@ -16,7 +16,6 @@ module bfy_cmd_gen_sva
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      port_gen_acc_valid,
-    input logic                                      port_gen_wstage_valid,
     input logic                                      gen_port_acc_ready,
     input logic        [  NUM_BANK_P-1:0]            bank_gen_open,
     input logic        [  NUM_BANK_P-1:0][ROW_W-1:0] bank_gen_row,
@@ -68,7 +67,6 @@ module bfy_cmd_gen_sva
   localparam logic [HELD_W-1:0] HELD_MAX = HELD_W'(3);
 
   logic [NUM_PHASE-1:0] ok_q;
-  logic staged_q;
   logic hold_q;
   logic row_waiting;
   logic [STALL_W-1:0] stall_q;
@@ -93,24 +91,20 @@ module bfy_cmd_gen_sva
     return index[TIMER_W-1:0];
   endfunction
 
-  // Keep the inputs of the entry decision. The staging flag does not count in
-  // the cycle of the requestor's own WR, where it still describes that WR.
+  // keep the inputs of the entry decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ok_q     <= '0;
-      staged_q <= 1'b0;
-      hold_q   <= 1'b0;
+      ok_q   <= '0;
+      hold_q <= 1'b0;
     end else begin
-      ok_q     <= next_ok;
-      staged_q <= port_gen_wstage_valid && !(own_column && cur_q.write);
-      hold_q   <= ref_gen_due_early || ref_gen_owed;
+      ok_q   <= next_ok;
+      hold_q <= ref_gen_due_early || ref_gen_owed;
     end
   end
 
-  // Count cycles without progress. A refresh and unstaged write data are the only
-  // waits that do not count, because their length is set outside the scheduler.
-  assign stall_counts = cur_valid_q && !finish && !ref_gen_pending
-      && !(cur_q.write && !port_gen_wstage_valid);
+  // Count cycles without progress. A refresh is the only wait that does not
+  // count, because its length is set outside the scheduler.
+  assign stall_counts = cur_valid_q && !finish && !ref_gen_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,10 +177,6 @@ module bfy_cmd_gen_sva
       !gen_arb_slot.enter || (cur_valid_q && (gen_arb_slot.bank == cur_q.bank)
       && (gen_arb_slot.row == cur_q.row) && (gen_arb_slot.col == cur_q.col)
       && (gen_arb_slot.buf_idx == cur_q.buf_idx)));
-
-  a_enter_staged :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      !(gen_arb_slot.enter && (gen_arb_slot.cmd == CMD_WR)) || staged_q);
 
   // refresh rules
   a_hold_admits_drain :

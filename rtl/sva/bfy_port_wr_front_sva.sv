@@ -10,15 +10,14 @@ module bfy_port_wr_front_sva
     input logic                  rst_n,
     input logic [LINE_PTR_W-1:0] line_alloc_q,
     input logic [LINE_PTR_W-1:0] line_enter_q,
-    input logic [LINE_PTR_W-1:0] line_stage_q,
     input logic [LINE_PTR_W-1:0] line_done_q,
     input logic [     LINES-1:0] complete_q,
     input logic                  line_room,
     input logic                  w_take,
     input logic                  beat_alloc,
     input logic                  str_wrf_line_take,
-    input logic                  stage_valid_q,
-    input logic                  wdp_port_wstage_take,
+    input logic                  wdp_port_line_read,
+    input logic [ BUF_IDX_W-1:0] wdp_port_line_idx,
     input logic                  wdp_port_wr_done
 );
 
@@ -37,16 +36,16 @@ module bfy_port_wr_front_sva
 
   logic [LINE_PTR_W-1:0] allocated;
   logic [LINE_PTR_W-1:0] entered;
-  logic [LINE_PTR_W-1:0] staged;
+  logic [LINE_PTR_W-1:0] read_offset;
 
-  // line pointers stay in order: done, stage, enter, alloc
+  // line pointers stay in order: done, enter, alloc
   assign allocated = line_alloc_q - line_done_q;
   assign entered = line_enter_q - line_done_q;
-  assign staged = line_stage_q - line_done_q;
+  assign read_offset = {1'b0, wdp_port_line_idx - line_done_q[BUF_IDX_W-1:0]};
 
   a_line_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      allocated <= LINE_PTR_W'(LINES) && entered <= allocated && staged <= entered);
+      allocated <= LINE_PTR_W'(LINES) && entered <= allocated);
 
   // a new line is allocated only into room
   a_alloc_room :
@@ -58,13 +57,14 @@ module bfy_port_wr_front_sva
       str_wrf_line_take |-> line_enter_q != line_alloc_q
       && complete_q[line_enter_q[BUF_IDX_W-1:0]]);
 
-  // a take needs a staged line, a completion needs a taken line
-  a_take_staged :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) wdp_port_wstage_take |-> stage_valid_q);
-
-  a_done_taken :
+  // a read and a completion need a line that has entered the stream
+  a_read_entered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      wdp_port_wr_done |-> line_done_q != line_stage_q);
+      wdp_port_line_read |-> read_offset < entered);
+
+  a_done_entered :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+      wdp_port_wr_done |-> line_done_q != line_enter_q);
 
 endmodule
 

@@ -70,7 +70,6 @@ module bfy_rdata_path_sva
   logic [NUM_PHASE-1:0] expect_data;
   logic [NUM_REQ-1:0] expect_done;
   logic [BUF_IDX_W-1:0] expect_buf_idx;
-  logic rd_spacing_ok;
   int data_lat;
 
   always_comb begin
@@ -137,30 +136,15 @@ module bfy_rdata_path_sva
     end
   end
 
-  // look for two RDs within four clocks
-  always_comb begin
-    logic [2*NUM_PHASE-2:0] window;
-    window = {
-      rd_now[3].valid,
-      rd_now[2].valid,
-      rd_now[1].valid,
-      rd_now[0].valid,
-      hist_q[0].valid,
-      hist_q[1].valid,
-      hist_q[2].valid
-    };
-    rd_spacing_ok = 1'b1;
-    for (int k = 0; k < PHASES; k++) begin
-      if ($countones(window[k+:NUM_PHASE]) > 1) begin
-        rd_spacing_ok = 1'b0;
-      end
-    end
-  end
+  // no two RDs within four clocks
+  bfy_column_spacing_sva u_rd_spacing (
+      .clk        (clk),
+      .checks_on  (checks_on),
+      .column_now ({rd_now[3].valid, rd_now[2].valid, rd_now[1].valid, rd_now[0].valid}),
+      .column_prev({hist_q[0].valid, hist_q[1].valid, hist_q[2].valid})
+  );
 
   // issue bus as the design expects it
-  a_rd_spacing :
-  assert property (@(posedge clk) disable iff (!checks_on) rd_spacing_ok);
-
   a_rddata_en_min :
   assert property (@(posedge clk) disable iff (!checks_on)
       tag_push |-> int'(cfg_dfi_timing.trddata_en) >= int'(TRDDATA_EN_MIN));

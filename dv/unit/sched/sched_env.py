@@ -100,7 +100,6 @@ class Access:
         self.start = None
         self.klass = None
         self.cas_clock = None
-        self.staged = None
 
     def __repr__(self):
         kind = "WR" if self.write else "RD"
@@ -109,12 +108,11 @@ class Access:
 
 
 class SchedEnv:
-    def __init__(self, dut, params, wstage="always", train_en=True, seed=1, watchdog=20000,
+    def __init__(self, dut, params, train_en=True, seed=1, watchdog=20000,
                  model=True, model_until_refresh=True, part=None):
         self.dut = dut
         self.p = params
         self.part = list(part if part is not None else params.part)
-        self.wstage_mode = wstage
         self.train_en = train_en
         self.rng = random.Random(seed)
         self.watchdog = watchdog
@@ -136,8 +134,6 @@ class SchedEnv:
         self.sources = [deque() for _ in range(NUM_REQ)]
         self.held = [deque() for _ in range(NUM_REQ)]
         self.done = [[] for _ in range(NUM_REQ)]
-        self.writes_open = [deque() for _ in range(NUM_REQ)]
-        self.stage_free = [0] * NUM_REQ
         self.last_cas_cycle = [None] * NUM_REQ
         self.commands = []
         self.starts = [[] for _ in range(NUM_REQ)]
@@ -180,7 +176,6 @@ class SchedEnv:
         dut.regs_sched_reseq_mrs.value = 0
         dut.port_sched_acc_valid.value = 0
         dut.port_sched_acc.value = 0
-        dut.port_sched_wstage_valid.value = 0
         dut.dfi_init_complete.value = 0
         dut.dfi_train_done.value = 0
         await Timer(1, unit="ns")
@@ -223,8 +218,6 @@ class SchedEnv:
 
     def add(self, access):
         self.sources[access.req].append(access)
-        if access.write:
-            self.writes_open[access.req].append(access)
         return access
 
     def pending_at(self, cycle):
@@ -270,35 +263,6 @@ class SchedEnv:
             dut.regs_sched_init_start.value = 0
         dut.dfi_init_complete.value = int(self.init_complete_from is not None and cycle >= self.init_complete_from)
         dut.dfi_train_done.value = int(self.train_done_from is not None and cycle >= self.train_done_from)
-
-        # Write staging as the port does it. The port takes the staged line in the
-        # cycle its WR is on DFI, keeps the flag up in that cycle and stages the
-        # next line from the following cycle on.
-        wstage = 0
-        for command in issue:
-            if command["valid"] and command["cmd"] == "WR":
-                req = command["req"]
-                pending = self.writes_open[req]
-                if pending:
-                    pending.popleft()
-                wstage |= 1 << req
-                self.stage_free[req] = cycle + 1
-        for req in range(NUM_REQ):
-            pending = self.writes_open[req]
-            if not pending:
-                continue
-            head = pending[0]
-            presented = head.enter is not None or (self.sources[req] and self.sources[req][0] is head
-                                                   and head.not_before <= cycle)
-            if not presented:
-                continue
-            if head.staged is None:
-                head.staged = max(cycle, self.stage_free[req])
-                if self.wstage_mode != "always":
-                    head.staged += self.rng.randint(0, 12)
-            if cycle >= head.staged:
-                wstage |= 1 << req
-        dut.port_sched_wstage_valid.value = wstage
 
         # accesses, one per requestor
         valid = 0
@@ -372,10 +336,6 @@ class SchedEnv:
                     self.errors.append(f"cycle {cycle}: {name} col {command['col']}, access {access}")
                 if self.open_row[access.bank] != access.row:
                     self.errors.append(f"cycle {cycle}: {name} without its row open, access {access}")
-                # a WR enters at E >= 4 (w + 2), w the first cycle its data is staged
-                if name == "WR" and (access.staged is None or 4 * cycle + phase < 4 * (access.staged + 2)):
-                    self.errors.append(f"cycle {cycle}: WR at clock {4 * cycle + phase} with its data "
-                                       f"staged in cycle {access.staged}, access {access}")
                 access.cas_clock = 4 * cycle + phase
                 self.done[req].append(held.popleft())
                 self.last_cas_cycle[req] = cycle

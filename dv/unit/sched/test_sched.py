@@ -268,9 +268,9 @@ def random_traffic(env, params, count, seed, hit_rate=0.5, write_rate=0.2, start
             at += rng.choice([0, 0, 1, 2, 5, 20])
 
 
-async def run_random(dut, name, seed, count=60, wstage="always", model=True):
+async def run_random(dut, name, seed, count=60, model=True):
     params = load_params(name)
-    env = SchedEnv(dut, params, wstage=wstage, seed=seed, watchdog=30000, model=model)
+    env = SchedEnv(dut, params, seed=seed, watchdog=30000, model=model)
     await env.start()
     await env.initialize()
     random_traffic(env, params, count, seed, start=env.cycle + 2)
@@ -295,12 +295,6 @@ async def test_random_cl22(dut):
 async def test_random_short(dut):
     """Random traffic on the shortened set, many refreshes."""
     await run_random(dut, SHORT, seed=103, count=120)
-
-
-@cocotb.test()
-async def test_random_staging(dut):
-    """Random traffic with write data staged after random delays."""
-    await run_random(dut, SHORT, seed=104, count=120, wstage="random", model=False)
 
 
 @cocotb.test()
@@ -476,8 +470,8 @@ async def test_due_meets_entry(dut):
 
 
 @cocotb.test()
-async def test_back_to_back_write_staging(dut):
-    """The second of two row-hit writes waits for its data, staged in the cycle after the first WR."""
+async def test_back_to_back_writes(dut):
+    """The second of two row-hit writes of one requestor enters two cycles after the first WR."""
     params = load_params(JEDEC)
     env = SchedEnv(dut, params, seed=21)
     await env.start()
@@ -489,12 +483,11 @@ async def test_back_to_back_write_staging(dut):
     second = env.add(Access(0, True, 0, 0xE0, 2, not_before=s, buf_idx=2))
     await env.wait_idle()
 
-    # The first WR is on DFI in cycle W = s + 2. The port stages the second line in
-    # W + 1, so its WR enters at 4 (W + 3), later than tCCD_L alone allows.
+    # The first WR is on DFI in cycle W = s + 2, and the second enters at
+    # 4 (W + 2), which also meets tCCD_L.
     w = s + 2
     expect_equal(env, "first WR", first.cas_clock, 4 * w)
-    expect_equal(env, "second line staged", second.staged, w + 1)
-    expect_equal(env, "second WR", second.cas_clock, 4 * (w + 3))
+    expect_equal(env, "second WR", second.cas_clock, 4 * (w + 2))
     env.finish()
 
 
