@@ -29,11 +29,13 @@ module bfy_wdata_path
   localparam int unsigned EN_FUTURE_LEN = NUM_PHASE + WRLAT_MAX - LEAD_CLOCKS;
   localparam int unsigned EN_IDX_W = $clog2(EN_FUTURE_LEN);
 
-  // The line is read two cycles before its first data clock. The tag of a WR
-  // waits at most (3 + 63 + 15) / 4 - 2 = 18 cycles for that, and WRs are at
-  // least one cycle apart, so 18 tags cover the field maxima.
+  // The line is read two cycles before its first data clock. A tag waits at
+  // most (3 + 63 + 15) / 4 - 2 = 18 cycles for that, and WRs are at least a
+  // cycle apart, so 18 tags are queued at most. The queue takes no push while
+  // full, even with a pop in the same cycle, so it holds one more.
   localparam int unsigned OFFSET_W = $clog2(NUM_PHASE + WRLAT_MAX + WRDATA_MAX);
-  localparam int unsigned QUEUE_DEPTH = (NUM_PHASE - 1 + WRLAT_MAX + WRDATA_MAX) / NUM_PHASE - 2;
+  localparam int unsigned WAIT_MAX = (NUM_PHASE - 1 + WRLAT_MAX + WRDATA_MAX) / NUM_PHASE - 2;
+  localparam int unsigned QUEUE_DEPTH = WAIT_MAX + 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned WAIT_W = OFFSET_W - PHASE_W;
   localparam logic [WAIT_W-1:0] READ_LEAD = WAIT_W'(2'd2);
@@ -65,8 +67,8 @@ module bfy_wdata_path
   logic                                           queue_pop;
   wtag_t                                          queue_head;
   logic       [QUEUE_COUNT_W-1:0]                 queue_count;
-  logic       [  QUEUE_DEPTH-1:0]                 read_due_d;
-  logic       [  QUEUE_DEPTH-1:0]                 read_due_q;
+  logic       [     WAIT_MAX-1:0]                 read_due_d;
+  logic       [     WAIT_MAX-1:0]                 read_due_q;
 
   logic                                           read_now;
   wtag_t                                          read_tag;
@@ -149,7 +151,7 @@ module bfy_wdata_path
   // because their read cycles rise with their WR clocks.
   always_comb begin
     read_due_d = read_due_q >> 1;
-    for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
+    for (int unsigned k = 0; k < WAIT_MAX; k++) begin
       if (queue_push && (read_wait == WAIT_W'(k + 1))) begin
         read_due_d[k] = 1'b1;
       end

@@ -6,7 +6,7 @@ module bfy_wdata_path_sva
     localparam bfy_dfi_timing_t TIMING_MAX = '1,
     localparam int QUEUE_DEPTH =
         (int'(NUM_PHASE) - 1 + int'(TIMING_MAX.tphy_wrlat) + int'(TIMING_MAX.tphy_wrdata))
-        / int'(NUM_PHASE) - 2,
+        / int'(NUM_PHASE) - 1,
     localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                                clk,

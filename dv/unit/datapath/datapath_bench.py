@@ -23,7 +23,7 @@ CMD_RD = 2
 CMD_WR = 3
 
 ISSUE_W = 1 + 4 + 3 + 4 + 16 + 7 + 3 + 14
-WSTAGE_W = 1 + 512 + 64
+WLINE_W = 512 + 64
 RLINE_W = 1 + 3 + 3 + 1 + 512
 
 CLOCK_NS = 10
@@ -54,8 +54,9 @@ def pack_dfi_timing(wrlat, wrdata, rddata_en, rdlat):
     return (wrlat << 16) | (wrdata << 12) | (rddata_en << 6) | rdlat
 
 
-def pack_wstage(valid, data, mask):
-    return (valid << 576) | (data << 64) | mask
+def pack_wline(data, mask):
+    """bfy_wline_t: data 512, mask 64."""
+    return (data << 64) | mask
 
 
 def unpack_rline(value):

@@ -22,8 +22,10 @@ COMMON = [
 
 # toplevel, its sources, test module, Verilator seed
 BENCHES = [
-    ("bfy_wdata_path", ["rtl/datapath/bfy_wdata_path.sv", "rtl/sva/bfy_wdata_path_sva.sv"], "test_wdata_path", 11),
-    ("bfy_rdata_path", ["rtl/datapath/bfy_rdata_path.sv", "rtl/sva/bfy_rdata_path_sva.sv"], "test_rdata_path", 12),
+    ("bfy_wdata_path", ["rtl/datapath/bfy_wdata_path.sv", "rtl/sva/bfy_wdata_path_sva.sv",
+                        "rtl/sva/bfy_column_spacing_sva.sv"], "test_wdata_path", 11),
+    ("bfy_rdata_path", ["rtl/datapath/bfy_rdata_path.sv", "rtl/sva/bfy_rdata_path_sva.sv",
+                        "rtl/sva/bfy_column_spacing_sva.sv"], "test_rdata_path", 12),
     ("bfy_lat_mon", ["rtl/mon/bfy_lat_mon.sv", "rtl/sva/bfy_lat_mon_sva.sv"], "test_lat_mon", 13),
 ]
 
@@ -81,7 +83,7 @@ def main():
         print("0 passed, 1 failed, 0 known issues")
         return 1
 
-    expected = {"test_wdata_path": 6, "test_rdata_path": 6, "test_lat_mon": 5}
+    expected = {"test_wdata_path": 9, "test_rdata_path": 6, "test_lat_mon": 5}
     for top, sources, module, seed in BENCHES:
         if args.bench and top not in args.bench:
             continue
