@@ -21,9 +21,8 @@ ACC_COL = 3
 ACC_ROW = 10
 ACC_BANK = 26
 ACC_WRITE = 30
-WSTAGE_MASK = 0
-WSTAGE_DATA = 64
-WSTAGE_VALID = 576
+WLINE_MASK = 0
+WLINE_DATA = 64
 RLINE_DATA = 0
 RLINE_ERR = 512
 RLINE_IDX = 513
@@ -44,6 +43,7 @@ class WriteLine:
         self.data = bytearray(model.LINE_BYTES)
         self.complete = None
         self.entered = None
+        self.taken = None
         self.done = None
 
 
@@ -84,7 +84,7 @@ class PortEnv:
     always ready so that stream entry cycles can be predicted."""
 
     def __init__(self, dut, mask=0x0003, timing=False, seed=1, queue_depth=3,
-                 issue_delay=(1, 6), data_delay=(4, 12), done_delay=(4, 10)):
+                 issue_delay=(1, 6), data_delay=(4, 12), read_delay=(0, 8)):
         self.dut = dut
         self.addr_map = model.AddressMap(mask)
         self.mask = mask
@@ -93,7 +93,7 @@ class PortEnv:
         self.queue_depth = None if timing else queue_depth
         self.issue_delay = issue_delay
         self.data_delay = data_delay
-        self.done_delay = done_delay
+        self.read_delay = read_delay
         self.err_rate = 0.0
         self.foreign_rate = 0.2
         self.cycle = 0
@@ -113,12 +113,11 @@ class PortEnv:
         self.r_log = []
         self.queue = deque()
         self.last_issue = -1
-        self.take_cycle = None
-        self.take_line = None
         self.rline_plan = deque()
+        self.read_plan = deque()
+        self.check_plan = deque()
         self.done_plan = deque()
-        self.done_lines = deque()
-        self.pending_take = False
+        self.max_lines_held = 0
         self.stop = False
         self.quiet = False
 
@@ -153,7 +152,8 @@ class PortEnv:
         dut.s_axi_bready.value = 1
         dut.s_axi_rready.value = 1
         dut.sched_port_acc_ready.value = 1
-        dut.wdp_port_wstage_take.value = 0
+        dut.wdp_port_line_read.value = 0
+        dut.wdp_port_line_idx.value = 0
         dut.wdp_port_wr_done.value = 0
         dut.rdp_port_rline.value = 0
 
@@ -201,7 +201,7 @@ class PortEnv:
                  "rvalid", "rready", "rid", "rdata", "rresp", "rlast"]
         sample = {name: int(getattr(dut, "s_axi_" + name).value) for name in names}
         for name in ("port_sched_acc_valid", "port_sched_acc", "sched_port_acc_ready",
-                     "port_sched_wstage_valid", "port_wdp_wstage", "wdp_port_wstage_take",
+                     "port_wdp_line", "wdp_port_line_read", "wdp_port_line_idx",
                      "wdp_port_wr_done", "port_regs_idle", "regs_port_drain"):
             sample[name] = int(getattr(dut, name).value)
         return sample
@@ -247,6 +247,8 @@ class PortEnv:
             addr = burst.addresses[beat]
             line = addr // model.LINE_BYTES
             entry = burst.lines[line]
+            if entry.taken is None:
+                self.take_line(entry, cycle)
             lane = (addr % model.LINE_BYTES) // model.BEAT_BYTES
             for j in range(model.BEAT_BYTES):
                 if s["wstrb"] >> j & 1:
@@ -258,6 +260,20 @@ class PortEnv:
         if burst.beat == burst.beats:
             burst.data_done = cycle
             self.w_index += 1
+
+    def lines_held(self, cycle):
+        """Write buffer lines taken before this cycle and not yet free in it.
+        A line is free again in the cycle after its completion."""
+        return sum(1 for entry in self.all_write_lines
+                   if entry.taken is not None and entry.taken < cycle
+                   and (entry.done is None or entry.done >= cycle))
+
+    def take_line(self, entry, cycle):
+        held = self.lines_held(cycle)
+        if held >= model.WBUF_LINES:
+            self.fail(f"W beat took a new line while {held} lines were held")
+        self.max_lines_held = max(self.max_lines_held, held + 1)
+        entry.taken = cycle
 
     def observe_b(self, s, cycle):
         if self.b_index >= len(self.aw_bursts):
@@ -358,20 +374,21 @@ class PortEnv:
         """Drive the scheduler-side inputs of the next cycle."""
         dut = self.dut
         cycle = self.cycle + 1
-        take = 0
+        read = 0
+        read_idx = 0
         done = 0
         rline = 0
 
         if self.quiet:
-            dut.wdp_port_wstage_take.value = 0
+            dut.wdp_port_line_read.value = 0
             dut.wdp_port_wr_done.value = 0
             dut.rdp_port_rline.value = 0
             return
 
-        # check the line taken in the previous cycle
-        if self.take_line is not None:
-            self.check_staged(s)
-            self.take_line = None
+        # check the line read two cycles ago, now in the read register
+        if self.check_plan and self.check_plan[0][0] == self.cycle:
+            _, entry = self.check_plan.popleft()
+            self.check_line(s, entry)
 
         # issue the head access, one per cycle
         if self.queue:
@@ -379,25 +396,32 @@ class PortEnv:
             if head["issue_at"] is None:
                 head["issue_at"] = max(head["arrived"], self.last_issue) + self.rng.randint(*self.issue_delay)
             if cycle >= head["issue_at"]:
+                self.queue.popleft()
+                self.last_issue = cycle
                 if not head["write"]:
                     # the line is read from DRAM at its RD, in access order
-                    self.queue.popleft()
-                    self.last_issue = cycle
                     at = cycle + self.rng.randint(*self.data_delay)
                     if self.rline_plan:
                         at = max(at, self.rline_plan[-1][0] + 1)
                     self.rline_plan.append((at, self.rline_value(head)))
-                elif s["port_sched_wstage_valid"] and not s["wdp_port_wstage_take"]:
-                    self.queue.popleft()
-                    self.last_issue = cycle
-                    take = 1
-                    self.take_line = head["entry"]
-                    at = cycle + self.rng.randint(*self.done_delay)
+                else:
+                    # DRAM takes the write in WR order, the line is read from the
+                    # port later and completes two or three cycles after that
+                    self.write_memory(head["entry"])
+                    at = cycle + self.rng.randint(*self.read_delay)
+                    if self.read_plan:
+                        at = max(at, self.read_plan[-1][0] + 1)
+                    done_at = at + self.rng.randint(2, 3)
                     if self.done_plan:
-                        at = max(at, self.done_plan[-1][0] + 1)
-                    self.done_plan.append((at, head["entry"]))
+                        done_at = max(done_at, self.done_plan[-1][0] + 1)
+                    self.read_plan.append((at, head["entry"], head["idx"]))
+                    self.done_plan.append((done_at, head["entry"]))
 
-        # deliver read lines and write completions
+        # line reads, write completions and read lines
+        if self.read_plan and self.read_plan[0][0] == cycle:
+            _, entry, read_idx = self.read_plan.popleft()
+            read = 1
+            self.check_plan.append((cycle + 1, entry))
         if self.done_plan and self.done_plan[0][0] == cycle:
             _, entry = self.done_plan.popleft()
             entry.done = cycle
@@ -409,7 +433,8 @@ class PortEnv:
             rline = ((1 << RLINE_VALID) | (other << RLINE_REQ) | (self.rng.randrange(8) << RLINE_IDX)
                      | self.rng.getrandbits(512))
 
-        dut.wdp_port_wstage_take.value = take
+        dut.wdp_port_line_read.value = read
+        dut.wdp_port_line_idx.value = read_idx if read else self.rng.randrange(8)
         dut.wdp_port_wr_done.value = done
         dut.rdp_port_rline.value = rline
         if self.queue_depth is None:
@@ -428,21 +453,24 @@ class PortEnv:
         return ((1 << RLINE_VALID) | (REQ_INDEX << RLINE_REQ) | (head["idx"] << RLINE_IDX)
                 | (int(err) << RLINE_ERR) | data)
 
-    def check_staged(self, s):
-        entry = self.take_line
-        stage = s["port_wdp_wstage"]
-        mask = field(stage, WSTAGE_MASK, 64)
-        data = field(stage, WSTAGE_DATA, 512).to_bytes(64, "little")
-        if not field(stage, WSTAGE_VALID, 1):
-            self.fail("staged line taken while not valid")
-        if mask != (~entry.strobes) & ((1 << 64) - 1):
-            self.fail(f"DFI mask {mask:#018x}, expected {(~entry.strobes) & ((1 << 64) - 1):#018x}")
+    def write_memory(self, entry):
         memory = self.location_bytes(entry.location)
         for j in range(model.LINE_BYTES):
             if entry.strobes >> j & 1:
-                if data[j] != entry.data[j]:
-                    self.fail(f"staged byte {j} is {data[j]:#x}, expected {entry.data[j]:#x}")
-                memory[j] = data[j]
+                memory[j] = entry.data[j]
+
+    def check_line(self, s, entry):
+        """The line read from the write buffer carries the burst's bytes and
+        masks every byte that no strobe wrote."""
+        line = s["port_wdp_line"]
+        mask = field(line, WLINE_MASK, 64)
+        data = field(line, WLINE_DATA, 512).to_bytes(64, "little")
+        if mask != (~entry.strobes) & ((1 << 64) - 1):
+            self.fail(f"DFI mask {mask:#018x}, expected {(~entry.strobes) & ((1 << 64) - 1):#018x}")
+        for j in range(model.LINE_BYTES):
+            if entry.strobes >> j & 1 and data[j] != entry.data[j]:
+                self.fail(f"line byte {j} is {data[j]:#x}, expected {entry.data[j]:#x}")
+                return
 
     # end-of-test checks
     def check_stream_timing(self):
@@ -463,7 +491,7 @@ class PortEnv:
     def check_drained(self):
         if self.exp_write or self.exp_read:
             self.fail(f"{len(self.exp_write)} write and {len(self.exp_read)} read lines never reached the scheduler")
-        if self.queue or self.rline_plan or self.done_plan:
+        if self.queue or self.rline_plan or self.read_plan or self.done_plan:
             self.fail("responder still holds accesses")
         if self.b_index != len(self.aw_bursts) or self.r_index != len(self.ar_bursts):
             self.fail("responses missing")
@@ -482,8 +510,9 @@ class PortEnv:
         self.observed = []
         self.queue.clear()
         self.rline_plan.clear()
+        self.read_plan.clear()
+        self.check_plan.clear()
         self.done_plan.clear()
-        self.take_line = None
         self.golden = {}
         self.memory = {}
 

@@ -10,8 +10,10 @@ SLVERR = 2
 DECERR = 3
 
 LINE_BYTES = 64
+PAGE_BYTES = 4096
 BEAT_BYTES = 16
 RBUF_LINES = 8
+WBUF_LINES = 8
 ADDR_BITS = 33
 NUM_BANK = 16
 
@@ -79,15 +81,27 @@ def burst_response(addr_map, addr, burst, beats=1, size=0):
     """Response of a whole burst. OKAY bursts reach DRAM.
 
     Bursts that AXI4 forbids (reserved burst type, beats wider than the bus,
-    WRAP of another length than 2, 4, 8 or 16) are answered like FIXED.
-    This is the port's rule where the specification is silent."""
+    WRAP of another length than 2, 4, 8 or 16, an INCR burst that comes back
+    to its first line inside its page) are answered like FIXED."""
     if not addr_map.in_range(addr):
         return DECERR
     if burst == FIXED or burst == 3 or (1 << size) > BEAT_BYTES:
         return SLVERR
     if burst == WRAP and beats not in (2, 4, 8, 16):
         return SLVERR
+    if burst == INCR and page_revisit(addr, beats, size):
+        return SLVERR
     return OKAY
+
+
+def page_revisit(addr, beats, size):
+    """An INCR burst whose beats, wrapped inside the 4 KB page, come back to
+    the line of its first beat (256 beats of 16 bytes that start off a line
+    boundary)."""
+    nbytes = 1 << size
+    start = (addr & ~(nbytes - 1)) % PAGE_BYTES
+    last = start + (beats - 1) * nbytes
+    return last // LINE_BYTES - start // LINE_BYTES + 1 > PAGE_BYTES // LINE_BYTES
 
 
 class ReadLine:

@@ -52,9 +52,9 @@ module tb_bfy_axi_port
     output logic                          port_sched_acc_valid,
     output bfy_access_t                   port_sched_acc,
     input  logic                          sched_port_acc_ready,
-    output logic                          port_sched_wstage_valid,
-    output bfy_wstage_t                   port_wdp_wstage,
-    input  logic                          wdp_port_wstage_take,
+    input  logic                          wdp_port_line_read,
+    input  logic        [  BUF_IDX_W-1:0] wdp_port_line_idx,
+    output bfy_wline_t                    port_wdp_line,
     input  logic                          wdp_port_wr_done,
     input  bfy_rline_t                    rdp_port_rline
 );

@@ -370,7 +370,7 @@ async def test_reset_mid_traffic(dut):
     dut.regs_port_open.value = 0
     env.quiet = True
     outputs = ("s_axi_awready", "s_axi_wready", "s_axi_arready", "s_axi_bvalid", "s_axi_rvalid",
-               "port_sched_acc_valid", "port_sched_wstage_valid")
+               "port_sched_acc_valid", "wdp_port_wr_done")
     for _ in range(4):
         await RisingEdge(dut.clk)
         high = [name for name in outputs if int(getattr(dut, name).value)]
@@ -391,3 +391,135 @@ async def test_reset_mid_traffic(dut):
     await raw.aw(0x3000, 1, 4, model.INCR, axi_id=6)
     await raw.w([(rng.getrandbits(128), 0xFFFF)])
     await finish(env)
+
+
+@cocotb.test()
+async def test_write_then_read_same_line(dut):
+    """A write followed at once by a read of the same line. The read enters
+    the stream after the write and returns the new data, even though the
+    write's line is read from the buffer only after the RD has issued."""
+    cocotb.start_soon(watchdog(dut, 20000, "test_write_then_read_same_line"))
+    env = PortEnv(dut, mask=0x0003, timing=True, seed=23, issue_delay=(1, 1), read_delay=(12, 16))
+    raw = RawMaster(env)
+    await env.start()
+    rng = random.Random(23)
+    for index in range(4):
+        addr = 0x6000 + 0x40 * index
+        beats = [(rng.getrandbits(128), 0xFFFF) for _ in range(4)]
+        await raw.aw(addr, 4, 4, model.INCR, axi_id=index)
+        w_cycles = await raw.w(beats)
+        ar_cycle = await raw.ar(addr, 4, 4, model.INCR, axi_id=index)
+        dut._log.info("line %d: last W beat in cycle %d, AR in cycle %d", index, w_cycles[-1], ar_cycle)
+        while len(env.r_log) < 4 * (index + 1):
+            await RisingEdge(dut.clk)
+        got = [beat[1] for beat in env.r_log[4 * index:]]
+        assert got == [data for data, _ in beats], f"line {index}: read did not return the new data"
+    await finish(env, timing=True)
+    for burst_w, burst_r in zip(env.aw_bursts, env.ar_bursts):
+        write_line = next(iter(burst_w.lines.values()))
+        read_line = next(iter(burst_r.lines.values()))
+        assert write_line.entered < read_line.entered, "read entered before the write"
+        assert write_line.done > read_line.entered, "write completed before the read entered"
+
+
+@cocotb.test()
+async def test_write_buffer_full_waiting(dut):
+    """Completed WRs hold their lines until their data has been sent, so the
+    write buffer fills. WREADY waits for a free line, AWREADY stays up while
+    fewer than eight bursts are outstanding, and every line reaches its read
+    with its own data."""
+    cocotb.start_soon(watchdog(dut, 40000, "test_write_buffer_full_waiting"))
+    env = PortEnv(dut, mask=0x00C0, seed=24, issue_delay=(1, 2), read_delay=(18, 20))
+    await env.start()
+    master = make_master(dut)
+    rng = random.Random(24)
+    blocks = [(0x20000 + 0x400 * i, bytes(rng.getrandbits(8) for _ in range(256))) for i in range(6)]
+    writes = [master.init_write(addr, data) for addr, data in blocks]
+    full_cycles = 0
+    aw_checked = 0
+    while not all(event.is_set() for event in writes):
+        await RisingEdge(dut.clk)
+        cycle = env.now()
+        if env.lines_held(cycle) == model.WBUF_LINES:
+            full_cycles += 1
+            # a margin of one burst keeps the count clear of the edge it changes on
+            outstanding = len(env.aw_bursts) - env.b_index
+            if int(dut.s_axi_awvalid.value) and outstanding <= 6:
+                aw_checked += 1
+                assert int(dut.s_axi_awready.value) == 1, "AWREADY low with free burst slots"
+    dut._log.info("buffer full in %d cycles, at most %d lines held, AWREADY checked in %d",
+                  full_cycles, env.max_lines_held, aw_checked)
+    assert env.max_lines_held == model.WBUF_LINES, f"only {env.max_lines_held} lines were ever held"
+    assert full_cycles > 0
+    for event in writes:
+        assert event.data.resp == AxiResp.OKAY
+    for addr, data in blocks:
+        readback = await master.read(addr, len(data))
+        assert readback.data == data, f"read back at {addr:#x} differs"
+    await finish(env)
+
+
+@cocotb.test()
+async def test_reset_lines_waiting(dut):
+    """A core reset while written lines wait for their data clocks frees
+    them: after the release all eight lines take new data and every write
+    completes with its own data."""
+    cocotb.start_soon(watchdog(dut, 40000, "test_reset_lines_waiting"))
+    env = PortEnv(dut, mask=0x0003, seed=25, issue_delay=(1, 1), read_delay=(20, 24))
+    raw = RawMaster(env)
+    await env.start()
+    rng = random.Random(25)
+    await raw.aw(0x1000, 16, 4, model.INCR, axi_id=1)
+    await raw.w([(rng.getrandbits(128), 0xFFFF) for _ in range(16)])
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if env.read_plan and not env.queue:
+            break
+    held = env.lines_held(env.now())
+    dut._log.info("%d lines held, %d waiting for their read, at the reset", held, len(env.read_plan))
+    assert env.read_plan and held > 0, "no line waiting when the reset came"
+
+    dut.rst_n.value = 0
+    dut.regs_port_open.value = 0
+    env.quiet = True
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert int(dut.s_axi_wready.value) == 0 and int(dut.s_axi_bvalid.value) == 0
+    env.flush()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    env.quiet = False
+    dut.regs_port_open.value = 1
+
+    master = make_master(dut)
+    data = bytes(rng.getrandbits(8) for _ in range(512))
+    result = await master.write(0x3000, data)
+    assert result.resp == AxiResp.OKAY
+    readback = await master.read(0x3000, len(data))
+    assert readback.data == data
+    await finish(env)
+
+
+@cocotb.test()
+async def test_incr_page_revisit(dut):
+    """INCR bursts of 256 beats of 16 bytes that start off a line boundary
+    wrap in their 4 KB page back to their first line. They get SLVERR, make
+    no DRAM access and have their W beats consumed, and the port serves the
+    next bursts. The same burst from a line boundary stays inside its page
+    and is served."""
+    cocotb.start_soon(watchdog(dut, 40000, "test_incr_page_revisit"))
+    env = PortEnv(dut, mask=0x0003, seed=26)
+    raw = RawMaster(env)
+    await env.start()
+    rng = random.Random(26)
+    for addr in (0x7020, 0x7030, 0x8010):
+        await raw.aw(addr, 256, 4, model.INCR, axi_id=2)
+        await raw.w([(rng.getrandbits(128), 0xFFFF) for _ in range(256)])
+        await raw.ar(addr, 256, 4, model.INCR, axi_id=3)
+    await raw.aw(0x9000, 256, 4, model.INCR, axi_id=4)
+    await raw.w([(rng.getrandbits(128), 0xFFFF) for _ in range(256)])
+    await raw.ar(0x9000, 256, 4, model.INCR, axi_id=5)
+    await finish(env, settle=2000)
+    resps = [burst.resp for burst in env.aw_bursts + env.ar_bursts]
+    assert resps == [model.SLVERR] * 3 + [model.OKAY] + [model.SLVERR] * 3 + [model.OKAY], resps
+    assert len(env.observed) == 128, f"{len(env.observed)} line accesses, only the aligned bursts' 128 expected"
