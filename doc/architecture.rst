@@ -86,9 +86,6 @@ package widths.
    * - ``port_sched_acc_valid``, ``port_sched_acc`` (``bfy_access_t``), ``sched_port_acc_ready``
      - in, in, out
      - Access from each port's mapper, per requestor
-   * - ``port_sched_wstage_valid``
-     - in
-     - The port has staged the data of its oldest write access not yet issued
    * - ``sched_issue`` (``bfy_issue_t`` x 4)
      - out
      - Issue bus, aligned with the DFI command pins
@@ -126,21 +123,38 @@ bfy_axi_port and bfy_addr_map
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One port and one mapper per requestor. Toward the scheduler they present
-``port_sched_acc_*`` and ``port_sched_wstage_valid``. Toward the write data
-path the port offers ``port_wdp_wstage`` (``bfy_wstage_t``: the staged line
-and its DFI mask) and advances on ``wdp_port_wstage_take``. It learns that a
-write line's data has left on ``wdp_port_wr_done`` and that a read line has
-arrived on ``rdp_port_rline`` (``bfy_rline_t``, shared by all ports,
-selected by ``req``). It reports ``port_regs_idle`` when no accepted access
+``port_sched_acc_*``. A write line stays in the port's write buffer until
+its data has been sent. The write data path reads it through the buffer's
+read port: it raises ``wdp_port_line_read`` for one cycle with the line in
+``wdp_port_line_idx`` (shared by all ports), and the port's read register
+holds the line and its DFI mask on ``port_wdp_line`` (``bfy_wline_t``) from
+the next cycle until the next read. The port learns that a write line's data
+has left on ``wdp_port_wr_done`` and frees the line in the next cycle, and
+it learns that a read line has arrived on ``rdp_port_rline``
+(``bfy_rline_t``, shared by all ports, selected by ``req``). It reports ``port_regs_idle`` when no accepted access
 still needs DRAM, and takes ``regs_port_open``, ``regs_port_drain`` and
 ``cfg_part`` from the register file.
 
 bfy_wdata_path, bfy_rdata_path and bfy_lat_mon
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The write path watches the issue bus for WR, takes the requestor's staged
-line in the same cycle (``wdp_port_wstage_take``), and schedules
-``dfi_wrdata_en`` and ``dfi_wrdata`` from ``cfg_dfi_timing``. The read path
+The write path watches the issue bus for WR and schedules
+``dfi_wrdata_en`` from ``cfg_dfi_timing``. For the data it keeps a tag
+queue of requestor, buffer line and start phase, with one delay-line bit per
+tag that marks its read cycle, two cycles before the cycle of its first data
+clock. In that cycle it pops the tag and reads the line from its port. A WR
+whose read cycle is its own cycle (``tphy_wrlat + tphy_wrdata`` plus its
+phase below 12) is read straight from the issue bus and never queued. The
+read's requestor and phase move to a fetch register. In the next cycle the
+path selects that port's read data, rotates it to the start phase, merges it
+with the tail of the previous burst and registers it onto the pins, and the
+tail chunks follow in the cycle after. Tags leave in WR order because every
+WR has the same delay. A tag waits at most 18 cycles at the field maxima
+(``tphy_wrlat`` 63, ``tphy_wrdata`` 15, phase 3), so the queue holds 19 tags
+of 8 bits, one more than can wait because it takes no push while full. The
+write path reports idle only from the cycle after the last data clock, so
+``STATUS.DRAINED`` never rises while a line still waits. The tail and the
+data pins are cleared by reset. The read path
 watches for RD, pushes a tag with its expected data clock into a FIFO, and
 matches ``dfi_rddata_valid`` against the head. Both report completions to
 the monitor and the ports, and errors to the register file
@@ -169,3 +183,21 @@ At the ASAP7 slow corner a 32-bit add stage takes about 1.1 ns of the
 the rank timer's next-cycle vectors) is the critical path. The bank and rank
 timers keep remaining-clock down-counters and turn them into phase vectors
 one cycle ahead.
+
+Memories
+--------
+
+Every array is held in flops. An array over 4,096 bits would need a macro,
+and the PDK's macros have no write mask, so ``bfy_ram_1r1w`` stops
+elaboration for such an array until a macro mapping with its own simulation
+model is added. No such array exists. The largest are each port's read-return
+buffer and write-buffer data (8 lines of 512 bits, 4,096 bits each, behind
+``bfy_ram_1r1w``).
+
+The write buffer's strobes are a separate array of 64 bits per line with one
+write enable per bit. The beat that takes a line writes the whole strobe
+word, its own strobes and zeros elsewhere, so no strobe of an earlier use of
+the line survives. Every later beat of the line sets only its own strobe
+bits, so the line keeps the union of its beats' strobes. Data bytes are
+written under the beat's strobes, and bytes without a strobe are masked on
+DFI.

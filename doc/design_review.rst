@@ -218,3 +218,89 @@ Found during design and test
        the previous REF. The engine adds three more cycles than the rule,
        which is listed as a known issue.
      - ``dv/unit/sched`` test_queued_refresh_waits_rfc (listed)
+
+Write data path without the line copy
+-------------------------------------
+
+The write data path once copied every line into a queue of 20 lines of
+579 bits in flops. It now reads each line from its port's write buffer just
+before the line's data clocks, and the ports no longer stage a line. The
+plan for this change was reviewed with the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - INCR at 0x20, 256 beats of 16 bytes, crosses 4 KB and wraps in its
+       page back to its first line. Read against the written rule (one
+       access per line), the first line completes only with the last two
+       beats. Lines enter the stream in order, so once all 8 lines are
+       taken WREADY stays low and neither B nor ``STATUS.DRAINED`` comes.
+       Read from ``bfy_port_beat_walk``, the RTL before the change gave the
+       returning beats a new line instead, which the rule did not allow
+       either.
+     - Medium
+     - An INCR burst whose wrapped beats come back to the line of its first
+       beat (256 beats of 16 bytes, bit 4 or 5 of the start address set) is
+       answered SLVERR with no DRAM access and its W beats consumed, like a
+       FIXED burst, on both AW and AR.
+     - ``dv/unit/port`` test_incr_page_revisit
+   * - W2
+     - A strobe array with byte enables would keep only the last narrow
+       beat's strobes of a lane, and a reused line could keep stale strobes.
+     - High
+     - None needed. The strobe array has one enable per bit. The beat that
+       takes a line writes the whole strobe word and later beats set only
+       their own bits, so the line keeps the union of its beats' strobes and
+       nothing of its earlier use.
+     - ``dv/unit/port`` test_wrap_bursts and test_incr_traffic (sparse and
+       narrow strobes checked on every line read)
+   * - W3
+     - Tags that leave at completion: at ``tphy_wrlat`` 63, ``tphy_wrdata``
+       15 and one WR per cycle, 21 to 22 tags are live in a queue of 20.
+     - Medium
+     - A tag leaves at its line read. The fetch register carries the
+       requestor and phase to the data stage, and completion follows from
+       the phase. At most 18 tags wait, and the queue holds 19 because it
+       takes no push while full. Idle stays low until the cycle after the
+       last data clock. The checker asserts no overflow, the read cycle and
+       idle against the last data clock.
+     - ``dv/unit/datapath`` write_field_maxima_stream (18 tags queued) and
+       every write path test through its checker
+   * - W4
+     - A tag with only the phase cannot tell when its line read is due.
+     - Low
+     - A delay line with one bit per waiting tag marks each read cycle.
+     - ``dv/unit/datapath`` write path tests (read cycle checked every
+       cycle)
+   * - W5
+     - ``tphy_wrlat`` 9, WR1 at cycle C phase 0 and WR2 at C + 3 phase 0. A
+       burst tail held past its cycle or kept over a reset would reach the
+       pins.
+     - Low
+     - The tail is used only in the cycle after its burst starts, and the
+       tail and data pins are cleared by reset. Clocks without write data
+       carry zero data and mask, which the checker asserts.
+     - ``dv/unit/datapath`` write_tail_then_burst and
+       write_reset_under_traffic
+   * - W6
+     - Without staging, consecutive WRs of one port are 2 cycles apart at
+       least (``E >= 4 (d + 2)``), not 1, and before the change 3.
+     - Low
+     - None needed. The specification keeps only the entry rule
+       ``E >= 4 (d + 2)``.
+     - ``dv/unit/sched`` test_back_to_back_writes
+   * - W7
+     - With ``tphy_wrlat`` 63, ``tphy_wrdata`` 15 and ``CWL`` 16, a RD of
+       the same line and a PRE are legal before the WR's data is on DFI.
+     - Low
+     - The specification requires ``tphy_wrlat + tphy_wrdata <= CWL`` as
+       well as the PHY's own relation. The controller does not check it.
+     - Not tested. Every parameter set of the top-level tests has
+       ``tphy_wrlat + tphy_wrdata = CWL``.

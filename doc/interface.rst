@@ -313,15 +313,20 @@ bursts of 2, 4, 8 and 16 beats are supported, with any ``awsize`` up to 16
 bytes (narrow transfers) and unaligned start addresses. The lines of a
 burst are taken in the order their first beat reaches them. A write line is
 written under the union of its beats' strobes, and its other bytes are
-masked on DFI. An INCR burst must not cross a 4 KB boundary, as AXI requires.
+masked on DFI, whatever an earlier write left in the same buffer line. An
+INCR burst must not cross a 4 KB boundary, as AXI requires.
 
 A FIXED burst, a burst with a reserved burst type, an ``awsize`` or
 ``arsize`` above 16 bytes, or a WRAP burst whose length is not 2, 4, 8 or 16
 is answered with SLVERR (read data zero), makes no DRAM access, and has its W
 beats consumed. WLAST is not used: the burst length decides where a write
 burst ends. An INCR burst that crosses a 4 KB boundary, which AXI forbids,
-wraps its beat addresses inside the 4 KB page. An exclusive access is performed as a normal access and
-answered OKAY. A port returns R beats in AR order and B responses in AW
+wraps its beat addresses inside the 4 KB page. If its wrapped beats come
+back to the line of its first beat, the burst is answered like a FIXED
+burst (SLVERR, no DRAM access, W beats consumed). This happens exactly when
+the burst has 256 beats of 16 bytes and bit 4 or bit 5 of its start address
+is set. An exclusive access is performed as a normal access and answered
+OKAY. A port returns R beats in AR order and B responses in AW
 order, whatever the IDs. ``rid`` and ``bid`` echo the request's ID.
 
 Acceptance
@@ -334,10 +339,19 @@ buffer of 8 lines.
 
 The port accepts W beats only of bursts whose AW it has accepted, and only
 into a free line of its write buffer. A write-buffer line is taken by the
-first W beat that touches it and freed in the cycle after its data has been
-sent on DFI. W beats of a burst that makes no DRAM access store nothing and
-take no line, but they wait while all 8 lines are taken. Read-return lines
-are reserved lowest free index first.
+first W beat that touches it. It stays taken after its WR is on DFI, because
+the line is read from the buffer just before its data clocks, and it is
+free again in the cycle after its write access completes (see Write data).
+The port may then reuse it for a new line. Lines are taken and freed in
+order.
+
+While all 8 lines are taken, including lines whose WR is on DFI and whose
+data clocks have not come, WREADY is low for a beat that needs a new line.
+W beats of a burst that makes no DRAM access store nothing and take no
+line, but they wait while all 8 lines are taken. AWREADY does not depend on
+the write buffer: it is high while fewer than 8 write bursts are outstanding
+and the port is open and not draining. Read-return lines are reserved lowest
+free index first.
 
 All ready outputs are low while ``rst_n`` is asserted and until
 ``STATUS.INIT_DONE`` is set, and while ``STATUS.RESEQ_BUSY`` is set. During
@@ -373,11 +387,6 @@ and the stream and mapper stages hold one more line each, so a port holds at
 most five accesses between its stream and the DRAM. An access leaves this
 window two cycles after its RD or WR is on DFI. A line enters the stream only
 while fewer than five of the port's accesses are in the window.
-
-The port *stages* the data of its oldest write line that has entered the
-stream and whose WR has not been taken. A line is staged in cycle ``s + 2``
-when no older write is staged, and otherwise in the cycle after the older
-write's WR is on DFI.
 
 Same-address outcome
 ~~~~~~~~~~~~~~~~~~~~
@@ -459,8 +468,6 @@ following.
      * - PRE
        - ACT + ``tRAS``, RD + ``tRTP``, WR + ``CWL`` + 4 + ``tWR``
 
-* For a WR, ``E >= 4 (w + 2)``, where ``w`` is the first cycle in which its
-  port has its data staged.
 * No refresh hold is in force, or the access started before the due cycle
   and the command is its RD or WR (see Refresh). For a command that waited
   for a refresh, ``d`` in the first rule is the cycle of the REF.
@@ -516,6 +523,13 @@ For a WR on DFI at clock ``W``, ``dfi_wrdata_en`` is high at clocks
 bytes per clock in line order, with ``dfi_wrdata_mask`` high for every byte
 that no strobe of the burst wrote. A write access *completes* in the cycle
 that holds its last data clock.
+
+The controller times write-to-read, write recovery and every bound from
+``CWL``, and it places a RD or PRE after a WR without waiting for the WR's
+data on DFI. Software must therefore keep ``tphy_wrlat + tphy_wrdata`` at
+or below ``CWL``, in addition to the relation between the DFI write timing
+and ``CWL`` that the PHY itself requires. The controller does not check
+either relation.
 
 Read data
 ~~~~~~~~~

@@ -176,11 +176,11 @@ Commands, address map and AXI
        ``test_port.test_reset_mid_traffic``
      - ``c_request_after_core_reset``
      - The test's checks of every ready output
-   * - Stream order, write first on a tie, s + 2 entry, staging (Port
-       stream)
+   * - Stream order, write first on a tie, s + 2 entry (Port stream),
+       consecutive WRs of one port (FIFO entry)
      - ``test_port.test_write_first_tie``, ``test_port.test_stream_timing``,
-       ``test_sched.test_back_to_back_write_staging``,
-       ``test_sched.test_random_staging``
+       ``test_port.test_write_then_read_same_line``,
+       ``test_sched.test_back_to_back_writes``
      - none (internal to the port)
      - Port model, reference model
    * - Same-address outcome and the copy engine (Same-address outcome)
@@ -266,6 +266,10 @@ Data, monitor, refresh and resets
      - ``test_wdata_path.write_wrlat8_wrdata0``,
        ``test_wdata_path.write_wrlat8_wrdata2``,
        ``test_wdata_path.write_odd_latencies``,
+       ``test_wdata_path.write_field_maxima_stream``,
+       ``test_wdata_path.write_wrlat_max_wrdata0``,
+       ``test_wdata_path.write_one_port_tccd_s``,
+       ``test_wdata_path.write_tail_then_burst``,
        ``test_refresh_cases.test_wrdata_zero_without_data`` (3 sets), and
        every top-level write
      - ``c_wr_straddle``
@@ -365,6 +369,7 @@ Data, monitor, refresh and resets
        ``test_refresh_cases.test_first_cycle_after_core_reset``,
        ``test_refresh_cases.test_core_reset_refresh_pending`` (3 sets),
        ``test_port.test_reset_mid_traffic``,
+       ``test_port.test_reset_lines_waiting``,
        ``test_lat_mon.monitor_reset_under_traffic``,
        ``test_rdata_path.read_reset_under_traffic``,
        ``test_wdata_path.write_reset_under_traffic``,
