@@ -88,7 +88,11 @@ Results
 Every figure below was measured on the RTL as it stood in the commit that
 adds ``syn/config.mk``. Later commits changed ``bfy_cmd_gen``,
 ``bfy_refresh``, ``bfy_sched``, ``bfy_fifo`` and ``bfy_ram_1r1w``, so the
-figures of every unit that contains them must be measured again. Cells and area are the synthesis figures (``synth_stat.txt``),
+figures of every unit that contains them must be measured again. The
+``bfy_wdata_path`` row was measured again after the write path stopped
+copying lines (before, 75,016 cells and 10,114 um2), and the
+``bfy_axi_port`` row was first measured after that change. Cells and area are
+the synthesis figures (``synth_stat.txt``),
 before buffering, clock tree and fill. Slack is in ps, and a failing count
 is the number of endpoints with negative slack. The synthesis figures of a
 unit come from the synthesis step of ``make pnr``, run alone as
@@ -103,8 +107,8 @@ Unit                         Cells   Area    WC setup WC hold BC setup BC hold
                                      (um2)
 ============================ ======= ======= ======== ======= ======== =======
 ``bfy_sched`` (8 requestors) 44,192  5,325   505.5    52.3    812.8    36.9
-``bfy_axi_port``             n/m     n/m     n/m      n/m     n/m      n/m
-``bfy_wdata_path``           75,016  10,114  638.0    72.3    867.2    33.1
+``bfy_axi_port``             60,488  8,504   988.5    75.4    1,041.6  35.9
+``bfy_wdata_path``           11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           10,275  1,531   870.6    35.9    984.0    28.3
 ``bfy_regs``                 8,129   1,016   1,017.9  59.8    1,056.3  36.9
 ``bfy_apb_bridge``           688     110     1,713.3  63.1    1,831.9  30.8
@@ -112,10 +116,9 @@ Unit                         Cells   Area    WC setup WC hold BC setup BC hold
 ``bfy_dmc_top``              n/m     n/m     n/m      n/m     n/m      n/m
 ============================ ======= ======= ======== ======= ======== =======
 
-The figures marked n/m were not measured. The synthesis of
-``bfy_axi_port`` and ``make synth`` of ``bfy_dmc_top`` were both still in
-Yosys when the run ended, so there is no cell count, area
-or slack for one port or for the full design.
+The figures marked n/m were not measured. ``make synth`` of
+``bfy_dmc_top`` was still in Yosys when the run ended, so there is no cell
+count, area or slack for the full design.
 
 No unit has a failing endpoint after synthesis at either corner. In every
 unit the worst setup path runs from an input port, so its slack depends on
@@ -144,7 +147,7 @@ synchronizer under the crossing bound.
 A unit marked running was still in the flow when the run ended, and a unit
 marked no was not started, so none of them has a layout figure yet. The three
 not started were held back to leave the machine to the scheduler's layout,
-and ``bfy_axi_port`` had not finished synthesis.
+and ``bfy_axi_port`` had not been synthesized yet.
 
 Scheduler after placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -176,24 +179,22 @@ Failing paths
 -------------
 
 No path failed at 2,727 ps in any run that finished: not after synthesis in
-the six units that were synthesized, not in the placed scheduler, and not
+the seven units that were synthesized, not in the placed scheduler, and not
 in the routed ``bfy_apb_bridge``. Failing paths can still appear in what
-was not measured, which is the routed scheduler, one port, the full
-design and the layouts listed as running or not started.
+was not measured, which is the routed scheduler, the full design and the
+layouts listed as running or not started.
 
 Findings
 --------
 
-* ``bfy_wdata_path`` holds its line queue (``u_queue``, a ``bfy_fifo``)
-  in flops. It is 20 lines of 579 bits (11,580 bits), sized by the field
-  maxima of ``tphy_wrlat`` and ``tphy_wrdata``, and it is most of the
-  unit's 12,588 flops and 75,016 cells. The array does not go through
-  ``bfy_ram_1r1w``, so the 4,096-bit macro threshold is not applied to it.
-* ``bfy_sched`` at 8 requestors (44,192 cells) and ``bfy_wdata_path``
-  (75,016 cells) are each above 40,000 cells, the size past which a block
-  is laid out at reduced sizes or unit by unit. The data paths, register
-  file, bridge and monitor together come to about 121,000 cells after
-  synthesis.
+* ``bfy_wdata_path`` keeps only a queue of 19 tags of 8 bits and reads
+  each line from its port's write buffer. It has 11,305 cells, against
+  75,016 while it copied every line into a queue of 20 lines of 579 bits.
+* ``bfy_sched`` at 8 requestors (44,192 cells) and ``bfy_axi_port``
+  (60,488 cells) are each above 40,000 cells, the size past which a block
+  is laid out at reduced sizes or unit by unit.
+  The data paths, register file, bridge and monitor together come to about
+  57,000 cells after synthesis.
 * The tightest scheduler path (``port_sched_acc`` to ``sched_mon_start``)
   is combinational through the unit. At the top level it joins logic in
   ``bfy_axi_port`` before it and ``bfy_lat_mon`` after it, so its real
@@ -208,7 +209,6 @@ Not done
 --------
 
 * ``make synth`` of the full design was started and had not finished.
-* Synthesis of ``bfy_axi_port`` was started and had not finished.
 * Layouts of ``bfy_sched``, ``bfy_regs`` and ``bfy_rdata_path`` were
   started and had not finished. Layouts of ``bfy_axi_port``,
   ``bfy_wdata_path`` and ``bfy_lat_mon`` were not started.
