@@ -211,9 +211,6 @@ Limits
 The models leave out the following, so that each runs in well under five
 minutes on two cores.
 
-* Port staging of write data is not modelled, so a WR enters as soon as its
-  bank allows. The write-staging entry rule is left to the port and
-  scheduler tests.
 * The first model works at cycle resolution and has no ``tFAW``. Phases and
   ``tFAW`` are covered by the pipeline model, which in turn has no refresh.
 * Rows are reduced to hit or miss, and each requestor owns two banks. MRS,
