@@ -120,7 +120,10 @@ access that starts inside the refresh. The engine waits for ``gen_ref_busy``
 ``tRFC``) with its own counters, because it runs one step at a time, and it
 reads the bank timers' PRE vectors before a PREA. The busy flags and the
 bank vectors are registered, which places PREA two cycles after the last
-drained RD or WR at the earliest.
+drained RD or WR at the earliest. A refresh already owed at the REF of the
+one before keeps the bus and has its PREA placed straight from the ``tRFC``
+wait, to be on DFI in its last cycle. One that falls due during that wait
+drains as usual, and its PREA waits for the same end.
 
 bfy_axi_port and bfy_addr_map
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -304,8 +304,10 @@ module bfy_refresh
         end
       end
 
+      // The wait still runs only when a refresh fell due in the tRFC wait of
+      // the previous one, and its PREA waits for the end of tRFC.
       ST_PREA: begin
-        if (all_banks_ready) begin
+        if (all_banks_ready && wait_done) begin
           ref_arb_maint.valid = 1'b1;
           ref_arb_maint.cmd = CMD_PREA;
           wait_d = T_LONG_W'(cfg_timing.t_rp);
@@ -335,13 +337,27 @@ module bfy_refresh
 
       // Give the bus back as soon as a command placed in the next cycle can
       // land at or after REF + tRFC. Every bank is idle, so only an ACT can
-      // follow, and the bank timers hold it to REF + tRFC at its phase.
+      // follow, and the bank timers hold it to REF + tRFC at its phase. A
+      // refresh already owed keeps the bus and places its PREA at REF + tRFC,
+      // and one that falls due now drains first, as from the run state.
       ST_RFC_WAIT: begin
-        if (wait_q <= RELEASE_CLOCKS) begin
-          own_d = 1'b0;
-        end
-        if (wait_done) begin
-          state_d = ST_RUN;
+        if (owed_q != '0) begin
+          if (wait_done && all_banks_ready && no_gen_busy) begin
+            ref_arb_maint.valid = 1'b1;
+            ref_arb_maint.cmd = CMD_PREA;
+            wait_d = T_LONG_W'(cfg_timing.t_rp);
+            wait_en = 1'b1;
+            state_d = ST_REF;
+          end
+        end else begin
+          if (wait_q <= RELEASE_CLOCKS) begin
+            own_d = 1'b0;
+          end
+          if (due_fire_q) begin
+            state_d = ST_DRAIN;
+          end else if (wait_done) begin
+            state_d = ST_RUN;
+          end
         end
       end
 

@@ -36,6 +36,8 @@ TESTS = [
     "test_reseq_during_refresh",
     "test_init_rerun",
     "test_init_cancels_refresh",
+    "test_nothing_due_after_reset",
+    "test_queued_refresh_delay",
 ]
 SEEDS = [11, 29]
 

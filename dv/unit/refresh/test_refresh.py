@@ -251,6 +251,7 @@ class RefreshEnv:
                 "placed": int(dut.tb_fifo_placed.value),
                 "init_complete": int(dut.dfi_init_complete.value),
                 "train_done": int(dut.dfi_train_done.value),
+                "rst_n": int(dut.rst_n.value),
             }
 
     async def run_until(self, predicate, limit, what):
@@ -374,6 +375,11 @@ def expect_run(env, t0, last, reseqs):
     takes the bus in the cycle after they are all low, and places PREA in the
     first owned cycle whose PRE flags all allow it. After a REF the bus goes
     back in the first cycle whose placements land at or after REF + tRFC.
+
+    A refresh that falls due in the tRFC wait of the one before also has its
+    PREA on DFI no earlier than REF + tRFC. One owed at that REF keeps the bus
+    and has its PREA placed in the first cycle of the wait's end whose busy and
+    PRE flags allow it. One that falls due later in the wait drains first.
     """
     timing = env.timing
     dues = []
@@ -392,11 +398,27 @@ def expect_run(env, t0, last, reseqs):
         triggers = [x for x in (next_due - 1 if next_due else None, next_reseq) if x is not None]
         if not triggers:
             break
-        taken = max(free, min(triggers))
+        previous = result["jobs"][-1] if result["jobs"] else None
+        queued = (next_due is not None and previous is not None and previous["kind"] == "ref"
+                  and next_due - 1 < previous["end"])
+        if queued and next_due <= previous["ref"]:
+            taken = previous["ref"] - 1
+        elif queued:
+            taken = next_due - 1
+        else:
+            taken = max(free, min(triggers))
         if taken >= last:
             break
-        quiet = first_at_or_after(taken + 1, lambda c: env.busy_at(c) == 0)
-        place = first_at_or_after(quiet + 1, lambda c: env.bank_ok_at(c) == ALL_BANKS)
+        if queued and next_due <= previous["ref"]:
+            place = first_at_or_after(max(previous["ref"], previous["end"] - 1),
+                                      lambda c: env.busy_at(c) == 0 and env.bank_ok_at(c) == ALL_BANKS)
+            quiet = taken
+        else:
+            quiet = first_at_or_after(taken + 1, lambda c: env.busy_at(c) == 0)
+            earliest = max(quiet + 1, previous["end"] - 1) if queued else quiet + 1
+            place = first_at_or_after(earliest, lambda c: env.bank_ok_at(c) == ALL_BANKS)
+            if queued and taken < previous["release"] - 1:
+                result["own"] |= set(range(previous["release"], quiet + 1))
         prea = place + 1
         result["commands"].append((prea, 0, "PREA", None, None))
         if next_due is not None and next_due - 1 <= taken:
@@ -613,7 +635,8 @@ async def test_refresh_queued_due(dut):
     await env.run_to(last)
     expected = check_run(env, t0, last)
     refs = [job for job in expected["jobs"] if job["kind"] == "ref"]
-    assert len(refs) == 2 and refs[1]["prea"] > refs[0]["end"]
+    assert len(refs) == 2 and refs[1]["prea"] == refs[0]["end"], \
+        "the queued PREA is not at the first phase-0 clock at or after REF + tRFC"
     assert env.trace[second_due - 1]["due_early"] and env.trace[second_due - 1]["pending"], \
         "the queued refresh did not pulse inside the pending period"
     held = env.high_cycles("owed", first_due, refs[1]["ref"] - 1)
@@ -719,3 +742,100 @@ async def test_init_cancels_refresh(dut):
     last = due_cycle(env, second_t0, 1) + 60
     await env.run_to(last)
     check_run(env, second_t0, last)
+
+
+def check_quiet_after_reset(env, first, last):
+    """DFI reset state and no refresh due, owed or pending, from the first cycle after a reset."""
+    for cycle in range(first, last + 1):
+        sample = env.trace[cycle]
+        assert sample["rst_n"], f"test setup: core reset still asserted in cycle {cycle}"
+        for name in ("due_early", "owed", "pending", "status_pending", "init_done", "init_busy",
+                     "reseq_busy", "ref_done", "cke", "reset_n", "init_start"):
+            assert not sample[name], f"{name} high in cycle {cycle}, {cycle - first} after the reset"
+        assert sample["own"], f"bus not owned by the engine in cycle {cycle}"
+        assert not sample["issue"], f"command {sample['issue']} on DFI in cycle {cycle}"
+    env.dut._log.info("quiet after the reset from cycle %d to %d", first, last)
+
+
+async def core_reset(env, cycles):
+    """Assert the core reset for some cycles and return the first cycle after it."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    released = [c for c in range(env.cycle - cycles - 3, env.cycle)
+                if c in env.trace and env.trace[c]["rst_n"] and not env.trace.get(c - 1, {"rst_n": 1})["rst_n"]]
+    assert len(released) == 1, f"test setup: reset release not found in the trace, {released}"
+    return released[0]
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_nothing_due_after_reset(dut):
+    """Nothing falls due in the first cycles after a core reset, at power-up and in a running schedule."""
+    env = RefreshEnv(dut, *unit_timing(), seed())
+    await env.start()
+    await env.run_to(30)
+    check_quiet_after_reset(env, 0, 30)
+
+    # reset again while a refresh is pending
+    start, done = await env.init()
+    t0 = check_init(env, start, done)
+    due = due_cycle(env, t0, 1)
+    env.busy_windows.append(Window(due, due + 30, 0b1))
+    await env.run_to(due + 4)
+    assert env.trace[due + 3]["pending"], "test setup: no refresh pending before the reset"
+    first = await core_reset(env, 2)
+    await env.run_to(first + 30)
+    check_quiet_after_reset(env, first, first + 30)
+
+    # a new initialization starts its own schedule
+    second_start, second_done = await env.init()
+    second_t0 = check_init(env, second_start, second_done)
+    last = due_cycle(env, second_t0, 1) + 60
+    await env.run_to(last)
+    check_run(env, second_t0, last)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_queued_refresh_delay(dut):
+    """A refresh due just before, in and just after the cycle of the REF ahead of it, with its own delay."""
+    env = RefreshEnv(dut, *odd_timing(), seed())
+    await env.start()
+    start, done = await env.init()
+    t0 = check_init(env, start, done)
+    timing = env.timing
+
+    # Hold refresh 2k - 1 with busy flags, so that its REF lands at offset
+    # cycles from the due cycle of refresh 2k. The drain takes the bus in the
+    # cycle after the flags fall and places PREA a cycle later.
+    offsets = (1, 0, -1)
+    for pair, offset in enumerate(offsets):
+        held_due = due_cycle(env, t0, 2 * pair + 1)
+        queued_due = due_cycle(env, t0, 2 * pair + 2)
+        ref = queued_due - offset
+        prea = ref - max(1, ceil4(timing["tRP"]))
+        busy_last = prea - 3
+        assert busy_last > held_due, "test setup: the drain window is empty"
+        env.busy_windows.append(Window(held_due, busy_last, 1 << pair))
+    last = due_cycle(env, t0, 2 * len(offsets)) + 80
+    await env.run_to(last)
+    expected = check_run(env, t0, last)
+
+    refs = [job for job in expected["jobs"] if job["kind"] == "ref"]
+    assert len(refs) == 2 * len(offsets), f"{len(refs)} refreshes, expected {2 * len(offsets)}"
+    for pair, offset in enumerate(offsets):
+        held, queued = refs[2 * pair], refs[2 * pair + 1]
+        assert queued["due"] - held["ref"] == offset, \
+            f"test setup: refresh due {offset} cycles from the REF ahead, got {queued['due'] - held['ref']}"
+        assert queued["prea"] == held["end"], \
+            f"queued PREA in cycle {queued['prea']}, expected the end of tRFC {held['end']}"
+        for job in (held, queued):
+            delay = env.trace[job["ref"]]["ref_delay"]
+            assert delay == job["ref"] - job["due"], \
+                f"REF in cycle {job['ref']} reported delay {delay}, due cycle {job['due']}"
+        env.dut._log.info("due %d cycles from the REF ahead: REF %d, PREA %d, delay %d", offset,
+                          queued["ref"], queued["prea"], queued["ref"] - queued["due"])
