@@ -41,10 +41,12 @@ what the DFI command pins carry in the same cycle. Every unit outside the
 arbiter loop uses the issue bus, so "the cycle a command is on DFI" means the
 same cycle everywhere.
 
-Start events (``sched_mon_start``) are high in the start cycle of an access
-as the interface specification defines it. Completion events
-(``wdp_mon_wr_done``, ``rdp_mon_rd_done``) are high in the completion cycle.
-The monitor subtracts cycle stamps and needs no further correction.
+Start events (``sched_mon_start``) leave a flop in ``bfy_cmd_gen``, so they
+are high in the cycle after the start cycle of an access as the interface
+specification defines it. Completion events (``wdp_mon_wr_done``,
+``rdp_mon_rd_done``) are high in the completion cycle. The monitor dates
+every start event one cycle back, so its latencies and ages are exactly those
+of the specification.
 
 Units and their boundaries
 --------------------------
@@ -94,7 +96,7 @@ package widths.
      - Issue bus, aligned with the DFI command pins
    * - ``sched_mon_start`` (``bfy_start_t`` per requestor)
      - out
-     - Start event with class, in the start cycle
+     - Start event with class, in the cycle after the start cycle
    * - DFI command pins, ``dfi_init_start``, ``dfi_init_complete``, ``dfi_train_start``, ``dfi_train_done``
      - out, in
      - As in the interface specification
@@ -152,7 +154,14 @@ the monitor and the ports, and errors to the register file
 
 The monitor keeps, per requestor and direction, a FIFO of start stamps and
 classes, because each direction completes in start order. It compares the
-age of each head with its bound every cycle.
+age of each head with its bound every cycle. A start event arrives when the
+access is already one cycle old. The access is stamped with the cycle before,
+and it enters the head register with age 2. When no older access of its
+direction is left, it is also compared at age 1 in the cycle of the event,
+which only a bound of 0 can fail. An access therefore must complete at least
+2 cycles after its start cycle ``s``. Every access does, because its RD or WR
+is on DFI at clock ``4 (s + 2)`` at the earliest and its data follows by at
+least 8 clocks.
 
 bfy_apb_bridge and bfy_regs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -58,6 +58,7 @@ module bfy_lat_mon
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][      LAT_W-1:0] head_bound;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_over;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  head_first_over;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  start_over;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  viol_hit_q;
 
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_push;
@@ -104,15 +105,16 @@ module bfy_lat_mon
         assign done_valid[r][d] = rdp_mon_rd_done[r];
       end
 
-      // A start goes straight to the head register when the head is free
-      // by the next cycle and nothing older waits in the FIFO.
+      // The scheduler registers its start event, so a start seen here happened
+      // in the cycle before. A start goes straight to the head register when
+      // the head is free by the next cycle and nothing older waits in the FIFO.
       assign head_pop[r][d] = done_valid[r][d] && head_valid_q[r][d];
       assign fifo_pop[r][d] = head_pop[r][d] && fifo_valid[r][d];
       assign head_from_start[r][d] = start_valid[r][d]
           && (!head_valid_q[r][d] || (head_pop[r][d] && !fifo_valid[r][d]));
       assign head_load[r][d] = head_from_start[r][d] || fifo_pop[r][d];
       assign fifo_push[r][d] = start_valid[r][d] && !head_from_start[r][d];
-      assign fifo_in[r][d] = '{closed: sched_mon_start[r].acc_class[0], stamp: stamp_q};
+      assign fifo_in[r][d] = '{closed: sched_mon_start[r].acc_class[0], stamp: stamp_q - 1'b1};
 
       bfy_fifo #(
           .WIDTH($bits(mon_entry_t)),
@@ -145,8 +147,8 @@ module bfy_lat_mon
           head_age_d[r][d]     = stamp_q - fifo_head[r][d].stamp + 1'b1;
         end else if (head_from_start[r][d]) begin
           head_closed_d[r][d]  = sched_mon_start[r].acc_class[0];
-          head_counted_d[r][d] = 1'b0;
-          head_age_d[r][d]     = AGE_W'(1);
+          head_counted_d[r][d] = start_over[r][d];
+          head_age_d[r][d]     = AGE_W'(2);
         end
       end
 
@@ -171,6 +173,11 @@ module bfy_lat_mon
       assign head_over[r][d] = head_valid_q[r][d] && (head_age_q[r][d] > AGE_W'(head_bound[r][d]));
       assign head_first_over[r][d] = head_over[r][d] && !head_counted_q[r][d];
 
+      // An access seen with no older one left has age 1 now and is compared
+      // here, because it reaches the head register only in the next cycle.
+      assign start_over[r][d] = start_valid[r][d] && !head_valid_q[r][d]
+          && (cfg_bound[r][{d == DIR_WR, sched_mon_start[r].acc_class[0]}] == '0);
+
       // register violations and completions
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -179,7 +186,7 @@ module bfy_lat_mon
           done_closed_q[r][d] <= 1'b0;
           done_lat_q[r][d]    <= '0;
         end else begin
-          viol_hit_q[r][d]   <= head_first_over[r][d] && cfg_mon_en;
+          viol_hit_q[r][d]   <= (head_first_over[r][d] || start_over[r][d]) && cfg_mon_en;
           done_valid_q[r][d] <= head_pop[r][d];
           if (head_pop[r][d]) begin
             done_closed_q[r][d] <= head_closed_q[r][d];

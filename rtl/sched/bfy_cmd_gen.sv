@@ -292,13 +292,37 @@ module bfy_cmd_gen
   assign cur_hit_d = bank_gen_open_d[cur_timer] && (bank_gen_row_d[cur_timer] == cur_q.row);
   assign gen_ref_busy = ref_gen_owed && cur_valid_q && !finish && !cur_window_q && cur_hit_d;
 
+  // start event to the monitor
+  logic start_valid_q;
+  bfy_class_e start_class_d;
+  bfy_class_e start_class_q;
+
   // classify at the start against the bank state before this cycle
   assign start_timer = timer_index(start_acc.bank);
   assign start_hit = bank_gen_open[start_timer] && (bank_gen_row[start_timer] == start_acc.row);
+  assign start_class_d = bfy_class_e'({start_acc.write, ref_gen_pending || !start_hit});
+
+  // Register the event, so that no path runs from the port's access through the
+  // row compare to the monitor. The monitor takes it as a start one cycle back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+    end else begin
+      start_valid_q <= start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_class_q <= CLASS_OPEN_RD;
+    end else if (start) begin
+      start_class_q <= start_class_d;
+    end
+  end
 
   always_comb begin
-    gen_mon_start.valid = start;
-    gen_mon_start.acc_class = bfy_class_e'({start_acc.write, ref_gen_pending || !start_hit});
+    gen_mon_start.valid = start_valid_q;
+    gen_mon_start.acc_class = start_class_q;
   end
 
   assign gen_port_acc_ready = ready_q;

@@ -42,6 +42,7 @@ module bfy_cmd_gen_sva
     input logic                                      own_column,
     input logic                                      finish,
     input logic                                      start,
+    input bfy_class_e                                start_class_d,
     input logic        [   NUM_PHASE-1:0]            next_ok,
     input logic                                      enter_d,
     input logic                                      slot_enter_q
@@ -158,8 +159,17 @@ module bfy_cmd_gen_sva
   assert property (@(posedge clk) disable iff (!checks_on) cur_valid_q || (wait_count == '0));
 
   a_start_has_access :
+  assert property (@(posedge clk) disable iff (!checks_on) !start || wait_valid || port_gen_acc_valid);
+
+  // the start event leaves a flop one cycle after the start
+  a_start_event_delay :
+  assert property (@(posedge clk) disable iff (!checks_on) gen_mon_start.valid == $past(start));
+
+  a_start_event_class :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !gen_mon_start.valid || wait_valid || port_gen_acc_valid);
+      gen_mon_start.valid |-> (gen_mon_start.acc_class == $past(
+      start_class_d
+  )));
 
   // one command at a time, issued only after it entered
   a_own_after_entry :
@@ -212,7 +222,7 @@ module bfy_cmd_gen_sva
 
   a_start_closed_pending :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !(gen_mon_start.valid && ref_gen_pending) || gen_mon_start.acc_class[0]);
+      !(start && ref_gen_pending) || start_class_d[0]);
 
   // bounded progress of the current access
   a_start_bound :

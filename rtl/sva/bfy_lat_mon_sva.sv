@@ -18,6 +18,7 @@ module bfy_lat_mon_sva
     input logic       [NUM_REQ-1:0]                                  mon_regs_viol_set,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  head_valid_q,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  head_first_over,
+    input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  start_over,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_push,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_ready,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_pop,
@@ -51,12 +52,14 @@ module bfy_lat_mon_sva
   logic [NUM_REQ-1:0][NUM_DIR-1:0][SEQ_W-1:0] done_seq_q;
   logic [NUM_REQ-1:0][NUM_DIR-1:0][SEQ_W-1:0] over_seq_q;
   logic [NUM_REQ-1:0][NUM_DIR-1:0] over_seen_q;
+  logic [NUM_REQ-1:0][NUM_DIR-1:0] count_now;
 
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
       assign start_dir[r][d] = sched_mon_start[r].valid
           && (sched_mon_start[r].acc_class[1] == (d == 1));
       assign done_dir[r][d] = (d == 1) ? wdp_mon_wr_done[r] : rdp_mon_rd_done[r];
+      assign count_now[r][d] = head_first_over[r][d] || start_over[r][d];
 
       // Count accesses in flight, and number them by completion, so a
       // second count for the head access shows as a repeated number.
@@ -72,7 +75,7 @@ module bfy_lat_mon_sva
           if (done_dir[r][d]) begin
             done_seq_q[r][d] <= done_seq_q[r][d] + 1'b1;
           end
-          if (head_first_over[r][d]) begin
+          if (count_now[r][d]) begin
             over_seen_q[r][d] <= 1'b1;
             over_seq_q[r][d]  <= done_seq_q[r][d];
           end
@@ -102,7 +105,12 @@ module bfy_lat_mon_sva
       // a violation is counted at most once per access
       a_over_once :
       assert property (@(posedge clk) disable iff (!checks_on)
-          head_first_over[r][d] |-> !(over_seen_q[r][d] && (over_seq_q[r][d] == done_seq_q[r][d])));
+          count_now[r][d] |-> !(over_seen_q[r][d] && (over_seq_q[r][d] == done_seq_q[r][d])));
+
+      // an access seen at age 1 is compared only while no older one is left
+      a_start_over_oldest :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          start_over[r][d] |-> !head_valid_q[r][d] && start_dir[r][d]);
     end : g_dir
 
     // the count moves only on a violation or a clear

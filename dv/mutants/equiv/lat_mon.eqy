@@ -11,7 +11,7 @@ prep -top bfy_lat_mon
 memory_map
 
 # Keep the head valid and counted flags and their next-state logic inside
-# one partition, so the proof sees that a head is always loaded uncounted.
+# one partition, so the proof sees that a head always loads its counted flag.
 [match bfy_lat_mon]
 gold-nomatch head_valid_*
 gold-nomatch head_counted_*

@@ -81,7 +81,7 @@ def main():
         print("0 passed, 1 failed, 0 known issues")
         return 1
 
-    expected = {"test_wdata_path": 6, "test_rdata_path": 6, "test_lat_mon": 5}
+    expected = {"test_wdata_path": 6, "test_rdata_path": 6, "test_lat_mon": 6}
     for top, sources, module, seed in BENCHES:
         if args.bench and top not in args.bench:
             continue

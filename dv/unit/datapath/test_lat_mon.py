@@ -25,6 +25,11 @@ IN_FLIGHT_MAX = 8
 # in which the monitor saw it; a refresh report changes them one cycle after.
 UPDATE_DELAY = 2
 REF_DELAY = 1
+# The scheduler registers its start event, so the monitor sees a start one
+# cycle after the start cycle. An access therefore completes 2 cycles after
+# its start at the earliest, far below any real access.
+START_EVENT_DELAY = 1
+LAT_MIN = 2
 
 
 class Stimulus:
@@ -41,6 +46,7 @@ class Stimulus:
         self.ref_limit = {0: ref_limit}
 
     def access(self, req, acc_class, start, end):
+        assert end >= start + LAT_MIN, f"latency under {LAT_MIN} cycles cannot reach the monitor"
         assert (start, req) not in self.starts, "one start per requestor and cycle"
         self.starts[(start, req)] = acc_class
         key = (end, req, acc_class >> 1)
@@ -127,7 +133,7 @@ async def monitor_case(dut, name, stim, clock_running=False):
     def drive(cycle):
         starts = []
         for req in range(NUM_REQ):
-            acc_class = stim.starts.get((cycle, req))
+            acc_class = stim.starts.get((cycle - START_EVENT_DELAY, req))
             starts.append(0 if acc_class is None else 4 | acc_class)
         dut.sched_mon_start.value = pack_phases(starts, 3)
         dut.rdp_mon_rd_done.value = sum(1 << r for r in range(NUM_REQ) if stim.done.get((cycle, r, 0)))
@@ -182,11 +188,33 @@ async def monitor_bound_edges(dut):
     stim.access(1, 0, start=5, end=35)
     stim.access(1, 0, start=40, end=71)
     stim.access(2, 3, start=5, end=7)
-    stim.access(2, 3, start=8, end=9)
+    stim.access(2, 3, start=8, end=10)
     stim.access(2, 2, start=100, end=180)
     expected = await monitor_case(dut, "bound_edges", stim)
     assert expected[-1]["viol_cnt"][1] == 1
     assert expected[-1]["viol_cnt"][2] == 2
+
+
+@cocotb.test()
+async def monitor_start_meets_completion(dut):
+    """Starts whose event arrives as the older access completes, with bounds 0 and 1 and a queued start."""
+    stim = Stimulus(200)
+    stim.bounds[0][0][1] = 0
+    stim.bounds[0][0][0] = 1
+    stim.bounds[0][3][3] = 0
+    stim.access(0, 1, start=5, end=20)
+    stim.access(0, 1, start=19, end=30)
+    stim.access(0, 1, start=30, end=40)
+    stim.access(0, 0, start=50, end=60)
+    stim.access(3, 3, start=70, end=100)
+    stim.access(3, 3, start=71, end=101)
+    expected = await monitor_case(dut, "start_meets_completion", stim)
+    # counted in cycles 6, 21 and 31 (age 1, 2 and 1 when first the oldest)
+    # and 52 for the bound of 1, so VIOL_CNT moves 2 cycles later
+    counts = [expected[cycle]["viol_cnt"][0] for cycle in (7, 8, 22, 23, 32, 33, 53, 54)]
+    assert counts == [0, 1, 1, 2, 2, 3, 3, 4], f"model counts {counts}"
+    assert expected[-1]["viol_cnt"][3] == 2
+    assert expected[-1]["maxlat"][3][3] == 30
 
 
 @cocotb.test()

@@ -141,6 +141,7 @@ class SchedEnv:
         self.last_cas_cycle = [None] * NUM_REQ
         self.commands = []
         self.starts = [[] for _ in range(NUM_REQ)]
+        self.start_expect = [None] * NUM_REQ
         self.open_row = [None] * NUM_BANK
         self.ready_expect = [True] * NUM_REQ
 
@@ -381,25 +382,35 @@ class SchedEnv:
                 self.last_cas_cycle[req] = cycle
 
         # An access starts in the first cycle it is the front one, which is the later of
-        # its entry and the cycle of its requestor's previous RD or WR.
+        # its entry and the cycle of its requestor's previous RD or WR. Its start event
+        # leaves a flop, so it is seen one cycle later and checked against the access
+        # and class expected in the cycle before.
+        for req in range(NUM_REQ):
+            seen = field(starts, req, START_W)
+            expected = self.start_expect[req]
+            if seen & 0b100:
+                if expected is None:
+                    self.errors.append(f"cycle {cycle}: start event on requestor {req} with no access "
+                                       f"to start in cycle {cycle - 1}")
+                else:
+                    start_cycle, access, klass = expected
+                    access.start = start_cycle
+                    access.klass = seen & 0b11
+                    self.starts[req].append((start_cycle, seen & 0b11))
+                    if klass != access.klass:
+                        self.errors.append(f"cycle {start_cycle}: access {access} started with class "
+                                           f"{access.klass}, expected {klass}")
+            elif expected is not None:
+                self.errors.append(f"cycle {expected[0]}: requestor {req} access {expected[1]} did not start")
+
         for req in range(NUM_REQ):
             held = self.held[req]
-            expect_start = held[0] if held and held[0].start is None else None
-            seen = field(starts, req, START_W)
-            if seen & 0b100:
-                if expect_start is None:
-                    self.errors.append(f"cycle {cycle}: start event on requestor {req} with no access to start")
-                else:
-                    expect_start.start = cycle
-                    expect_start.klass = seen & 0b11
-                    self.starts[req].append((cycle, seen & 0b11))
-                    closed = self.pending_at(cycle) or rows_before[expect_start.bank] != expect_start.row
-                    klass = 2 * int(expect_start.write) + int(closed)
-                    if klass != expect_start.klass:
-                        self.errors.append(f"cycle {cycle}: access {expect_start} started with class "
-                                           f"{expect_start.klass}, expected {klass}")
-            elif expect_start is not None:
-                self.errors.append(f"cycle {cycle}: requestor {req} access {expect_start} did not start")
+            front = held[0] if held and held[0].start is None else None
+            if front is None:
+                self.start_expect[req] = None
+            else:
+                closed = self.pending_at(cycle) or rows_before[front.bank] != front.row
+                self.start_expect[req] = (cycle, front, 2 * int(front.write) + int(closed))
 
         # held count after this cycle sets next cycle's ready, and an access whose
         # RD or WR is on DFI this cycle keeps its place one cycle more (the port
