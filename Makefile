@@ -39,6 +39,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "== elab: yosys read_slang, latch, loop, driver checks"
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
+	@echo "== elab: scheduler outputs free of paths from its inputs"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/sched_boundary.log syn/sched_boundary.ys
 	@echo "== elab passed"
 
 test: test-unit test-top

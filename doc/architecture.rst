@@ -181,3 +181,10 @@ At the ASAP7 slow corner a 32-bit add stage takes about 1.1 ns of the
 the rank timer's next-cycle vectors) is the critical path. The bank and rank
 timers keep remaining-clock down-counters and turn them into phase vectors
 one cycle ahead.
+
+No path runs through ``bfy_sched`` from an input to an output without
+meeting a flop, so the unit's boundary budgets apply to every port as they
+are and no feed-through needs its own constraint. Every output is a flop or
+logic fed only by flops (``sched_regs_idle`` combines the generators' held
+counts and the arbiter's slot flags). ``make elab`` checks this on the
+elaborated scheduler and fails on any such path.

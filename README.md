@@ -66,7 +66,7 @@ make lint elab test mutants-ci
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint/` |
-| `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets, and on a path through `bfy_sched` from an input to an output that meets no flop |
 | `make test` | Unit testbenches and the top-level cocotb suite on Verilator, with the environment's and the model's pytest suites |
 | `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
 | `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
