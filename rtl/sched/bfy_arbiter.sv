@@ -415,7 +415,7 @@ module bfy_arbiter
     end
   end
 
-  // rewrite the row and column of each entering slot
+  // register the age matrix where a slot enters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older_q <= '0;
