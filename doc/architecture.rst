@@ -41,10 +41,12 @@ what the DFI command pins carry in the same cycle. Every unit outside the
 arbiter loop uses the issue bus, so "the cycle a command is on DFI" means the
 same cycle everywhere.
 
-Start events (``sched_mon_start``) are high in the start cycle of an access
-as the interface specification defines it. Completion events
-(``wdp_mon_wr_done``, ``rdp_mon_rd_done``) are high in the completion cycle.
-The monitor subtracts cycle stamps and needs no further correction.
+Start events (``sched_mon_start``) leave a flop in ``bfy_cmd_gen``, so they
+are high in the cycle after the start cycle of an access as the interface
+specification defines it. Completion events (``wdp_mon_wr_done``,
+``rdp_mon_rd_done``) are high in the completion cycle. The monitor dates
+every start event one cycle back, so its latencies and ages are exactly those
+of the specification.
 
 Units and their boundaries
 --------------------------
@@ -91,7 +93,7 @@ package widths.
      - Issue bus, aligned with the DFI command pins
    * - ``sched_mon_start`` (``bfy_start_t`` per requestor)
      - out
-     - Start event with class, in the start cycle
+     - Start event with class, in the cycle after the start cycle
    * - DFI command pins, ``dfi_init_start``, ``dfi_init_complete``, ``dfi_train_start``, ``dfi_train_done``
      - out, in
      - As in the interface specification
@@ -117,7 +119,10 @@ access that starts inside the refresh. The engine waits for ``gen_ref_busy``
 ``tRFC``) with its own counters, because it runs one step at a time, and it
 reads the bank timers' PRE vectors before a PREA. The busy flags and the
 bank vectors are registered, which places PREA two cycles after the last
-drained RD or WR at the earliest.
+drained RD or WR at the earliest. A refresh already owed at the REF of the
+one before keeps the bus and has its PREA placed straight from the ``tRFC``
+wait, to be on DFI in its last cycle. One that falls due during that wait
+drains as usual, and its PREA waits for the same end.
 
 bfy_axi_port and bfy_addr_map
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -163,7 +168,14 @@ the monitor and the ports, and errors to the register file
 
 The monitor keeps, per requestor and direction, a FIFO of start stamps and
 classes, because each direction completes in start order. It compares the
-age of each head with its bound every cycle.
+age of each head with its bound every cycle. A start event arrives when the
+access is already one cycle old. The access is stamped with the cycle before,
+and it enters the head register with age 2. When no older access of its
+direction is left, it is also compared at age 1 in the cycle of the event,
+which only a bound of 0 can fail. An access therefore must complete at least
+2 cycles after its start cycle ``s``. Every access does, because its RD or WR
+is on DFI at clock ``4 (s + 2)`` at the earliest and its data follows by at
+least 8 clocks.
 
 bfy_apb_bridge and bfy_regs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,6 +195,13 @@ At the ASAP7 slow corner a 32-bit add stage takes about 1.1 ns of the
 the rank timer's next-cycle vectors) is the critical path. The bank and rank
 timers keep remaining-clock down-counters and turn them into phase vectors
 one cycle ahead.
+
+No path runs through ``bfy_sched`` from an input to an output without
+meeting a flop, so the unit's boundary budgets apply to every port as they
+are and no feed-through needs its own constraint. Every output is a flop or
+logic fed only by flops (``sched_regs_idle`` combines the generators' held
+counts and the arbiter's slot flags). ``make elab`` checks this on the
+elaborated scheduler and fails on any such path.
 
 Memories
 --------
