@@ -220,7 +220,7 @@ def build_smoke(sources, build_dir):
     """Child process: Verilator build of the netlist for the cocotb testbench"""
     from cocotb_tools import runner as cocotb_runner
 
-    # Two compile jobs, the share of a shared machine.
+    # Limit the build to two compile jobs, because the machine is shared.
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = cocotb_runner.get_runner("verilator")
     runner.build(

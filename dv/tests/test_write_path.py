@@ -183,7 +183,7 @@ async def test_read_right_after_write(dut, set_name):
                 base = unmap(mask, bank, row, col)
                 lines = 2 if shape == "two_lines" else 1
 
-                # known old contents and the bank's row state
+                # write the old contents and set the bank's row
                 old = pattern(rng, lines * LINE)
                 await master.write(base, old)
                 other_row = row + 1 if state == "miss" else row
@@ -357,7 +357,7 @@ async def test_core_reset_with_write_data_due(dut):
     dut.rst_n.value = 0
     env.in_reset = True
 
-    # outputs stay in their reset state past every data clock that was due
+    # check the reset state past every data clock that was due
     problems = []
     for _ in range(write_delay // 4 + 16):
         await FallingEdge(dut.clk)
