@@ -13,29 +13,30 @@ package bfy_formal_pkg;
   // requestor 1 banks 1 and 5.
   localparam logic [FORMAL_NUM_REQ-1:0][NUM_BANK-1:0] SHARED_PARTITION = '{16'h0022, 16'h0011};
 
-  // Short timing for the proofs, not a speed bin. tRRD_S and tCCD_S sit at their
-  // smallest legal value, and tFAW is long enough to bind with two requestors.
+  // Proof-size timing, not a speed bin. tRRD_S and tCCD_S sit at their smallest
+  // legal value, tFAW binds with two requestors, and tREFI / 4 cycles is longer
+  // than every progress bound.
   localparam bfy_timing_t FORMAL_TIMING = '{
-      cl: 8'd7,
-      cwl: 8'd6,
-      t_rcd: 8'd5,
-      t_rp: 8'd5,
-      t_ras: 8'd10,
-      t_rc: 8'd15,
+      cl: 8'd5,
+      cwl: 8'd5,
+      t_rcd: 8'd3,
+      t_rp: 8'd3,
+      t_ras: 8'd8,
+      t_rc: 8'd11,
       t_rrd_s: 8'd4,
-      t_rrd_l: 8'd6,
-      t_faw: 8'd24,
+      t_rrd_l: 8'd5,
+      t_faw: 8'd20,
       t_ccd_s: 8'd4,
-      t_ccd_l: 8'd6,
+      t_ccd_l: 8'd5,
       t_wtr_s: 8'd2,
-      t_wtr_l: 8'd5,
-      t_wr: 8'd6,
-      t_rtp: 8'd4,
-      t_rtw: 8'd7,
+      t_wtr_l: 8'd3,
+      t_wr: 8'd3,
+      t_rtp: 8'd3,
+      t_rtw: 8'd6,
       t_mrd: 8'd4,
       t_mod: 8'd6,
-      t_rfc: 11'd24,
-      t_refi: 16'd1200,
+      t_rfc: 11'd12,
+      t_refi: 16'd1300,
       t_xpr: 11'd6,
       t_zqinit: 11'd8,
       t_dllk: 11'd8,
@@ -85,13 +86,17 @@ package bfy_formal_pkg;
   // cycles a port may leave a held write unstaged
   localparam int unsigned STAGE_WAIT = 2;
 
-  // cycles from generator entry to RD or WR on DFI
-  localparam int unsigned ENTRY_BOUND = 230;
-
   // cycles a command waits in the FIFO, a requestor with an access waits for its
   // next entry, and a refresh stays pending
-  localparam int unsigned FIFO_BOUND = 12;
+  localparam int unsigned FIFO_BOUND = 8;
   localparam int unsigned ENTER_BOUND = 4;
-  localparam int unsigned REFRESH_BOUND = 28;
+  localparam int unsigned REFRESH_BOUND = 24;
+
+  // Non-pending cycles between two own commands of a requestor, then the cycles
+  // from the start of an access to its RD or WR (at most five steps and one
+  // refresh), and from its entry into the generator (behind two older accesses).
+  localparam int unsigned STEP_BOUND = ENTER_BOUND + FIFO_BOUND + STAGE_WAIT + 2;
+  localparam int unsigned SERVICE_BOUND = REFRESH_BOUND + 1 + 5 * STEP_BOUND;
+  localparam int unsigned ENTRY_BOUND = 3 * SERVICE_BOUND;
 
 endpackage

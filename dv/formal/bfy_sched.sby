@@ -1,41 +1,48 @@
 [tasks]
-prg_entry unbounded attempt
-vec_rank unbounded proof
-tim_bank unbounded proof
-progress_bmc bounded
-ord_entry_bmc bounded
-ledger_bmc bounded
-tim_rank unbounded proof
-own_enter_bmc bounded
-ord_quiet_bmc bounded
-ord_hold unbounded proof
-vec_bank unbounded proof
-own_bank unbounded proof
-tim_refresh unbounded proof
-own_slot unbounded proof
-led_capacity unbounded proof
-ord_kind unbounded proof
-vec_place unbounded proof
-ord_early unbounded proof
+service induction chain upper
+progress induction chain upper
+ledger induction chain
+vec_rank pdr
+tim_bank pdr
+tim_rank pdr
+vec_bank pdr
+own_bank pdr
+tim_refresh pdr
+led_capacity pdr
+own_slot pdr
+ord_kind pdr
+vec_place pdr
+ord_early pdr
+prg_entry induction chain upper
 
 [options]
-unbounded: mode prove
-proof: timeout 1800
-attempt: timeout 480
-bounded: mode bmc
-own_enter_bmc: depth 48
-ord_entry_bmc: depth 26
-ord_quiet_bmc: depth 36
-ledger_bmc: depth 26
-progress_bmc: depth 32
+mode prove
+service: timeout 300
+progress: timeout 300
+ledger: timeout 300
+vec_rank: timeout 300
+tim_bank: timeout 300
+tim_rank: timeout 300
+vec_bank: timeout 300
+own_bank: timeout 300
+tim_refresh: timeout 300
+led_capacity: timeout 300
+own_slot: timeout 300
+ord_kind: timeout 300
+vec_place: timeout 300
+ord_early: timeout 300
+prg_entry: timeout 300
+ledger: depth 8
+progress: depth 16
+prg_entry: depth 4
+service: depth 19
 
 [engines]
-unbounded: abc scorr; dc2; pdr
-bounded: abc bmc3
+pdr: abc scorr; dc2; pdr
+induction: smtbmc yices
 
 [script]
-unbounded: read_slang -D FORMAL --top bfy_sched_formal bfy_pkg.sv bfy_fifo.sv bfy_bank_timer.sv bfy_cmd_gen.sv bfy_arb_gap_timer.sv bfy_rank_timer.sv bfy_arbiter.sv bfy_refresh.sv bfy_sched.sv bfy_formal_pkg.sv bfy_sched_formal_sva.sv bfy_sched_formal.sv
-bounded: read_slang -D FORMAL -G REFRESH_INTERVAL=64 --top bfy_sched_formal bfy_pkg.sv bfy_fifo.sv bfy_bank_timer.sv bfy_cmd_gen.sv bfy_arb_gap_timer.sv bfy_rank_timer.sv bfy_arbiter.sv bfy_refresh.sv bfy_sched.sv bfy_formal_pkg.sv bfy_sched_formal_sva.sv bfy_sched_formal.sv
+read_slang -D FORMAL --top bfy_sched_formal bfy_pkg.sv bfy_fifo.sv bfy_bank_timer.sv bfy_cmd_gen.sv bfy_arb_gap_timer.sv bfy_rank_timer.sv bfy_arbiter.sv bfy_refresh.sv bfy_sched.sv bfy_formal_pkg.sv bfy_sched_formal_sva.sv bfy_sched_formal.sv
 prep -top bfy_sched_formal
 vec_bank: chformal -assert -remove t:$check t:$assert %u n:*.a_vec_bank n:*.a_vec_state %u %d
 vec_rank: chformal -assert -remove t:$check t:$assert %u n:*.a_vec_rank %d
@@ -43,8 +50,6 @@ vec_place: chformal -assert -remove t:$check t:$assert %u n:*.a_vec_place %d
 tim_rank: chformal -assert -assert2assume n:*.a_vec_rank n:*.a_vec_place %u
 tim_rank: chformal -assert -remove t:$check t:$assert %u n:*.a_tim_act_rank n:*.a_tim_col_rank %u %d
 ord_early: chformal -assert -remove t:$check t:$assert %u n:*.a_ord_early %d
-ord_hold: chformal -assert -assert2assume n:*.a_ord_entry n:*.a_ord_quiet %u
-ord_hold: chformal -assert -remove t:$check t:$assert %u n:*.a_ord_hold %d
 tim_bank: chformal -assert -assert2assume n:*.a_ord_entry n:*.a_ord_hold n:*.a_ord_early n:*.a_ord_quiet %u %u %u
 tim_bank: chformal -assert -remove t:$check t:$assert %u n:*.a_tim_act_bank n:*.a_tim_col_bank n:*.a_tim_pre %u %u %d
 tim_refresh: chformal -assert -remove t:$check t:$assert %u n:*.a_tim_prea n:*.a_tim_ref n:*.a_tim_window %u %u %d
@@ -53,12 +58,14 @@ own_slot: chformal -assert -remove t:$check t:$assert %u n:*.a_own_one_slot n:*.
 own_bank: chformal -assert -assert2assume n:*.a_own_enter n:*.a_own_from_slot %u
 own_bank: chformal -assert -remove t:$check t:$assert %u n:*.a_own_bank %d
 led_capacity: chformal -assert -remove t:$check t:$assert %u n:*.a_led_capacity n:*.a_led_staged %u %d
-prg_entry: chformal -assert -remove t:$check t:$assert %u n:*.a_prg_entry %d
-own_enter_bmc: chformal -assert -remove t:$check t:$assert %u n:*.a_own_enter %d
-ord_entry_bmc: chformal -assert -remove t:$check t:$assert %u n:*.a_ord_entry %d
-ord_quiet_bmc: chformal -assert -remove t:$check t:$assert %u n:*.a_ord_quiet %d
-ledger_bmc: chformal -assert -remove t:$check t:$assert %u n:*.a_led_enter n:*.a_led_column n:*.a_led_row_cmd %u %u %d
-progress_bmc: chformal -assert -remove t:$check t:$assert %u n:*.a_prg_fifo n:*.a_prg_enter n:*.a_prg_refresh %u %u %d
+chain: chformal -assert -assert2assume n:*.a_vec_rank n:*.a_vec_bank n:*.a_vec_state n:*.a_vec_place n:*.a_own_one_slot n:*.a_own_from_slot n:*.a_own_single n:*.a_own_withdraw n:*.a_led_capacity n:*.a_ord_kind n:*.a_ord_early n:*.a_tim_prea n:*.a_tim_ref n:*.a_tim_window %u %u %u %u %u %u %u %u %u %u %u %u %u
+ledger: chformal -assert -remove t:$check t:$assert %u n:*.a_inv_* n:*.a_own_enter n:*.a_ord_entry n:*.a_ord_quiet n:*.a_ord_hold n:*.a_led_enter n:*.a_led_column n:*.a_led_row_cmd %u %u %u %u %u %u %u %d
+upper: chformal -assert -assert2assume n:*.a_inv_* n:*.a_own_enter n:*.a_ord_entry n:*.a_ord_quiet n:*.a_ord_hold n:*.a_led_enter n:*.a_led_column n:*.a_led_row_cmd %u %u %u %u %u %u %u
+progress: chformal -assert -remove t:$check t:$assert %u n:*.a_prg_fifo n:*.a_prg_enter n:*.a_prg_refresh n:*.a_prg_due %u %u %u %d
+service: chformal -assert -assert2assume n:*.a_prg_fifo n:*.a_prg_enter n:*.a_prg_refresh n:*.a_prg_due %u %u %u
+service: chformal -assert -remove t:$check t:$assert %u n:*.a_prg_service n:*.a_prg_step %u %d
+prg_entry: chformal -assert -assert2assume n:*.a_prg_service
+prg_entry: chformal -assert -remove t:$check t:$assert %u n:*.a_prg_entry n:*.a_prg_queue %u %d
 
 [files]
 ../../rtl/common/bfy_pkg.sv

@@ -3,9 +3,7 @@
 module bfy_sched_formal
   import bfy_pkg::*;
   import bfy_formal_pkg::*;
-#(
-    parameter int unsigned REFRESH_INTERVAL = FORMAL_TIMING.t_refi
-) (
+(
     input logic                             clk,
     input logic        [FORMAL_NUM_REQ-1:0] port_sched_acc_valid,
     input bfy_access_t [FORMAL_NUM_REQ-1:0] port_sched_acc,
@@ -38,14 +36,6 @@ module bfy_sched_formal
     assume property (@(posedge clk) port_sched_acc[r].row[ROW_W-1:1] == '0);
   end
 
-  // The bounded runs shorten tREFI so that a refresh falls due within their depth.
-  bfy_timing_t timing;
-
-  always_comb begin
-    timing = FORMAL_TIMING;
-    timing.t_refi = T_REFI_W'(REFRESH_INTERVAL);
-  end
-
   // scheduler outputs
   logic [FORMAL_NUM_REQ-1:0] sched_port_acc_ready;
   logic sched_regs_init_done;
@@ -75,7 +65,7 @@ module bfy_sched_formal
   ) u_sched (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_timing             (timing),
+      .cfg_timing             (FORMAL_TIMING),
       .cfg_mr                 (MR_RESET),
       .cfg_part               (SHARED_PARTITION),
       .cfg_train_en           (1'b0),

@@ -12,6 +12,8 @@ module bfy_sched_formal_sva
     parameter int unsigned FIFO_BOUND = bfy_formal_pkg::FIFO_BOUND,
     parameter int unsigned ENTER_BOUND = bfy_formal_pkg::ENTER_BOUND,
     parameter int unsigned REFRESH_BOUND = bfy_formal_pkg::REFRESH_BOUND,
+    parameter int unsigned SERVICE_BOUND = bfy_formal_pkg::SERVICE_BOUND,
+    parameter int unsigned STEP_BOUND = bfy_formal_pkg::STEP_BOUND,
     localparam int unsigned NUM_BANK_P = NUM_BG_P * BANKS_PER_BG_P
 ) (
     input logic                                        clk,
@@ -73,6 +75,10 @@ module bfy_sched_formal_sva
   localparam int unsigned WAIT_W = $clog2(FIFO_BOUND + 2);
   localparam int unsigned IDLE_W = $clog2(ENTER_BOUND + 2);
   localparam int unsigned PEND_W = $clog2(REFRESH_BOUND + 2);
+  localparam int unsigned SERVICE_W = $clog2(SERVICE_BOUND + 2);
+  localparam logic [SERVICE_W-1:0] SERVICE_LIMIT = SERVICE_W'(SERVICE_BOUND + 1);
+  localparam int unsigned STEP_W = $clog2(STEP_BOUND + 2);
+  localparam logic [STEP_W-1:0] STEP_LIMIT = STEP_W'(STEP_BOUND + 1);
 
   typedef logic [GAP_W-1:0] gap_t;
 
@@ -216,6 +222,18 @@ module bfy_sched_formal_sva
   logic [NUM_REQ_P-1:0][WAIT_W-1:0] fifo_wait_q;
   logic [NUM_REQ_P-1:0][IDLE_W-1:0] idle_q;
   logic [PEND_W-1:0] pending_q;
+  logic [NUM_REQ_P-1:0][SERVICE_W-1:0] service_q;
+  logic [NUM_REQ_P-1:0] queue_bad;
+  logic [NUM_REQ_P-1:0] head_start;
+  logic [NUM_REQ_P-1:0][STEP_W-1:0] step_q;
+  logic [NUM_REQ_P-1:0][SERVICE_W-1:0] held_pending_q;
+  logic [NUM_REQ_P-1:0][1:0] row_cmds_q;
+  logic [NUM_REQ_P-1:0][1:0] refreshes_q;
+  logic [NUM_REQ_P-1:0] row_open_q;
+  logic [NUM_REQ_P-1:0] row_closed_q;
+  logic [NUM_REQ_P-1:0] service_bad;
+  logic pending_prev_q;
+  logic prea_on_bus;
 
   // port environment
   logic [NUM_REQ_P-1:0] acc_legal;
@@ -831,6 +849,155 @@ module bfy_sched_formal_sva
     end
   end
 
+  // Count the cycles since the oldest access became the oldest, which is when
+  // its generator starts it.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+      head_start[r] = (count_d[r] != '0) && ((count_q[r] == '0) || retire[r]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+        if (count_d[r] == '0) begin
+          service_q[r] <= '0;
+        end else if (head_start[r]) begin
+          service_q[r] <= SERVICE_W'(1);
+        end else if (service_q[r] != SERVICE_LIMIT) begin
+          service_q[r] <= service_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    prea_on_bus = 1'b0;
+    for (int unsigned p = 0; p < NUM_PHASE; p++) begin
+      prea_on_bus = prea_on_bus || (sched_issue[p].valid && (sched_issue[p].cmd == CMD_PREA));
+    end
+  end
+
+  // Split the service of the oldest access into steps. A step ends at each own
+  // command on DFI and at each refresh, and counts only cycles without a refresh
+  // pending. The row commands, the refreshes and the pending cycles of the
+  // service are counted too, and the flags record what the last own row command
+  // or refresh left in the access's bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+      held_pending_q <= '0;
+      row_cmds_q <= '0;
+      refreshes_q <= '0;
+      row_open_q <= '0;
+      row_closed_q <= '0;
+      pending_prev_q <= 1'b0;
+    end else begin
+      pending_prev_q <= sched_regs_ref_pending;
+      for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+        logic new_refresh;
+        logic row_issued;
+        new_refresh = sched_regs_ref_pending && !pending_prev_q;
+        row_issued = issued[r] && (kind_of(issued_cmd[r].cmd) != KIND_COL);
+        if ((count_d[r] == '0) || head_start[r]) begin
+          step_q[r] <= STEP_W'(!sched_regs_ref_pending);
+          held_pending_q[r] <= SERVICE_W'(sched_regs_ref_pending);
+          row_cmds_q[r] <= '0;
+          refreshes_q[r] <= 2'(sched_regs_ref_pending);
+          row_open_q[r] <= 1'b0;
+          row_closed_q[r] <= 1'b0;
+        end else begin
+          if (issued[r] || sched_regs_ref_pending) begin
+            step_q[r] <= STEP_W'(!sched_regs_ref_pending);
+          end else if (step_q[r] != STEP_LIMIT) begin
+            step_q[r] <= step_q[r] + 1'b1;
+          end
+          if (sched_regs_ref_pending && (held_pending_q[r] != SERVICE_LIMIT)) begin
+            held_pending_q[r] <= held_pending_q[r] + 1'b1;
+          end
+          if (row_issued && (row_cmds_q[r] != 2'd3)) begin
+            row_cmds_q[r] <= row_cmds_q[r] + 1'b1;
+          end
+          if (new_refresh && (refreshes_q[r] != 2'd3)) begin
+            refreshes_q[r] <= refreshes_q[r] + 1'b1;
+          end
+          if (row_issued) begin
+            row_open_q[r] <= (issued_cmd[r].cmd == CMD_ACT);
+            row_closed_q[r] <= (issued_cmd[r].cmd == CMD_PRE);
+          end
+          if (prea_on_bus) begin
+            row_open_q[r] <= 1'b0;
+            row_closed_q[r] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The service count splits into pending cycles, finished steps and the step
+  // in progress. An access needs at most PRE and ACT before its RD or WR, and one
+  // more ACT after a refresh, and at most one refresh falls into a service.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+      int unsigned needed;
+      logic bank_open;
+      logic [ROW_W-1:0] bank_row;
+      bank_open = 1'b0;
+      bank_row = '0;
+      for (int unsigned b = 0; b < NUM_BANK_P; b++) begin
+        if (ledger_q[r][0].bank == bank_code(b)) begin
+          bank_open = bank_q[b].open;
+          bank_row  = bank_q[b].row;
+        end
+      end
+      needed = row_open_q[r] ? 0 : (row_closed_q[r] ? 1 : 2);
+      service_bad[r] = 1'b0;
+      if (count_q[r] != '0) begin
+        service_bad[r] = (32'(step_q[r]) > STEP_BOUND) || (refreshes_q[r] > 2'd1)
+            || (32'(held_pending_q[r]) > REFRESH_BOUND + 1)
+            || (32'(service_q[r]) > 32'(held_pending_q[r])
+                + (32'(row_cmds_q[r]) + 32'(refreshes_q[r])) * STEP_BOUND + 32'(step_q[r]))
+            || (32'(row_cmds_q[r]) + needed > 2 + 32'(refreshes_q[r]))
+            || (row_open_q[r] && (!bank_open || (bank_row != ledger_q[r][0].row)))
+            || (row_closed_q[r] && bank_open)
+            || (row_open_q[r] && row_closed_q[r])
+            || ((refreshes_q[r] != '0) && ((T_REFI_W + 3)'(u_refresh.refi_q)
+                + (T_REFI_W + 3)'({service_q[r], 2'b00})
+                + (T_REFI_W + 3)'(NUM_PHASE * (REFRESH_BOUND + 2))
+                < (T_REFI_W + 3)'(cfg_timing.t_refi)));
+      end
+    end
+  end
+
+  // An access waits behind at most two others, each served within the service
+  // bound, so the k-th oldest is at most (2 - k) bounds older than the service
+  // count of the oldest.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+      queue_bad[r] = (count_q[r] != '0) && (service_q[r] == '0);
+      for (int unsigned k = 0; k < LEDGER_DEPTH; k++) begin
+        if (COUNT_W'(k) < count_q[r]) begin
+          queue_bad[r] = queue_bad[r] || (32'(ledger_q[r][k].age)
+              > 32'(service_q[r]) + (LEDGER_DEPTH - 1 - k) * SERVICE_BOUND);
+        end
+      end
+    end
+  end
+
+  // A refresh that stays pending no longer than its bound ends long before the
+  // next one falls due, so the clocks left to the next due and the pending count
+  // add up to about tREFI and no refresh is queued behind another.
+  logic due_bad;
+
+  always_comb begin
+    logic [T_REFI_W+2:0] reach;
+    reach = (T_REFI_W + 3)'(u_refresh.refi_q) + (T_REFI_W + 3)'({pending_q, 2'b00});
+    due_bad = (u_refresh.owed_q > 2'd1) || (sched_regs_ref_pending
+        && (reach + (T_REFI_W + 3)'(NUM_PHASE - 1) < (T_REFI_W + 3)'(cfg_timing.t_refi)));
+  end
+
   // port side: accesses stay in the partition, staged data waits for its WR
   always_comb begin
     for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
@@ -859,6 +1026,242 @@ module bfy_sched_formal_sva
         end
       end
     end
+  end
+
+  // Refresh engine states, numbered as in bfy_refresh. The state register is
+  // read by its hierarchical name, like the other scheduler state below.
+  localparam logic [3:0] REF_IDLE = 4'd0;
+  localparam logic [3:0] REF_MRS = 4'd4;
+  localparam logic [3:0] REF_ZQ_WAIT = 4'd6;
+  localparam logic [3:0] REF_RUN = 4'd8;
+  localparam logic [3:0] REF_DRAIN = 4'd9;
+  localparam logic [3:0] REF_PREA = 4'd10;
+  localparam logic [3:0] REF_REF = 4'd11;
+  localparam logic [3:0] REF_RFC_WAIT = 4'd12;
+
+  function automatic logic same_access(input ledger_entry_t entry, input bfy_access_t access);
+    return (entry.write == access.write) && (entry.bank == access.bank)
+        && (entry.row == access.row) && (entry.col == access.col)
+        && (entry.buf_idx == access.buf_idx);
+  endfunction
+
+  function automatic logic is_fifo_cmd(input bfy_cmd_e cmd);
+    return kind_of(cmd) != KIND_NONE;
+  endfunction
+
+  // Induction invariants. Each one ties the checker's record to the state the
+  // scheduler keeps of the same thing, so that k-induction need not look back
+  // to reset to exclude a state the scheduler cannot reach.
+  logic [NUM_REQ_P-1:0] retire_prev_q;
+  logic [NUM_REQ_P-1:0] inv_ledger_bad;
+  logic [NUM_REQ_P-1:0][9:0] ledger_why;
+  logic [NUM_REQ_P-1:0][9:0] slot_why;
+  logic [NUM_REQ_P-1:0] inv_slot_bad;
+  logic inv_order_bad;
+  logic inv_refresh_bad;
+  logic init_done_q;
+  logic [3:0] refresh_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_prev_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+        retire_prev_q[r] <= retire[r] && (count_q[r] != '0);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_state
+    // generator, its queue of waiting accesses and its slot in the arbiter
+    logic cur_valid;
+    bfy_access_t cur;
+    logic [1:0] wait_count;
+    logic wait_rd_ptr;
+    logic wait_wr_ptr;
+    bfy_access_t wait_first;
+    bfy_access_t wait_second;
+    logic ready;
+    logic cmd_wait;
+    logic slot_enter;
+    bfy_slot_t slot;
+    logic occupied;
+
+    assign cur_valid = g_gen[r].u_cmd_gen.cur_valid_q;
+    assign cur = g_gen[r].u_cmd_gen.cur_q;
+    assign wait_count = g_gen[r].u_cmd_gen.u_wait_fifo.count_q;
+    assign wait_rd_ptr = g_gen[r].u_cmd_gen.u_wait_fifo.rd_ptr_q;
+    assign wait_wr_ptr = g_gen[r].u_cmd_gen.u_wait_fifo.wr_ptr_q;
+    assign wait_first = g_gen[r].u_cmd_gen.u_wait_fifo.entry_q[wait_rd_ptr];
+    assign wait_second = g_gen[r].u_cmd_gen.u_wait_fifo.entry_q[!wait_rd_ptr];
+    assign ready = g_gen[r].u_cmd_gen.ready_q;
+    assign cmd_wait = g_gen[r].u_cmd_gen.cmd_wait_q;
+    assign slot_enter = g_gen[r].u_cmd_gen.slot_enter_q;
+    assign slot = g_gen[r].u_cmd_gen.slot_q;
+    assign occupied = u_arbiter.occupied_q[r];
+
+    // ledger against the generator's accesses
+    always_comb begin
+      logic [9:0] bad;
+      bad = '0;
+      bad[0] = (count_q[r] != (COUNT_W'(cur_valid) + COUNT_W'(wait_count)));
+      bad[1] = (wait_count > 2'd2) || ((wait_count != '0) && !cur_valid);
+      bad[2] = ((wait_count == 2'd1) == (wait_rd_ptr == wait_wr_ptr));
+      bad[3] = ((count_q[r] >= 2'd1) && !same_access(ledger_q[r][0], cur));
+      bad[4] = ((count_q[r] >= 2'd2) && !same_access(ledger_q[r][1], wait_first));
+      bad[5] = ((count_q[r] == 2'd3) && !same_access(ledger_q[r][2], wait_second));
+      for (int unsigned k = 0; k < LEDGER_DEPTH; k++) begin
+        if (COUNT_W'(k) < count_q[r]) begin
+          bad[6] = bad[6] || !bank_exists(ledger_q[r][k].bank) || !cfg_part[r][ledger_q[r][k].bank]
+              || (ledger_q[r][k].age == '0) || (ledger_q[r][k].age > AGE_LIMIT);
+        end
+        if (COUNT_W'(k + 1) < count_q[r]) begin
+          bad[7] = bad[7] || (ledger_q[r][k].age < ledger_q[r][k+1].age);
+        end
+      end
+      bad[8] = (ready && (retire_prev_q[r] ? (count_q[r] >= 2'd2) : (count_q[r] == LEDGER_FULL)));
+      bad[9] = (!init_done_q && (count_q[r] != '0));
+      ledger_why[r] = bad;
+      inv_ledger_bad[r] = bad != '0;
+    end
+
+    // slot in the generator, the arbiter and the checker
+    always_comb begin
+      logic [9:0] bad;
+      bad = '0;
+      bad[0] = (occupied != (held_q[r] && !issued[r]));
+      bad[1] = (cmd_wait != (slot_enter || held_q[r]));
+      bad[2] = (slot_enter && held_q[r]);
+      bad[3] = (held_q[r] && ((held_slot_q[r].cmd != slot.cmd)
+          || (held_slot_q[r].bank != slot.bank) || (held_slot_q[r].row != slot.row)
+          || (held_slot_q[r].col != slot.col) || (held_slot_q[r].buf_idx != slot.buf_idx)
+          || (held_slot_q[r].enter_phase != slot.enter_phase)));
+      bad[4] = (occupied && ((u_arbiter.body_q[r].cmd != slot.cmd)
+          || (u_arbiter.body_q[r].bank != slot.bank) || (u_arbiter.body_q[r].row != slot.row)
+          || (u_arbiter.body_q[r].col != slot.col)
+          || (u_arbiter.body_q[r].buf_idx != slot.buf_idx)));
+      bad[5] = (cmd_wait && (!cur_valid || !is_fifo_cmd(slot.cmd) || (slot.bank != cur.bank)
+          || (slot.row != cur.row) || (slot.col != cur.col) || (slot.buf_idx != cur.buf_idx)));
+      bad[6] = (cmd_wait && (kind_of(slot.cmd) == KIND_COL)
+          && ((slot.cmd == CMD_WR) != cur.write));
+      bad[7] = (!init_done_q && cmd_wait);
+      bad[8] = (((refresh_state == REF_PREA) || (refresh_state == REF_REF)) && (cmd_wait
+          || (cur_valid && !g_gen[r].u_cmd_gen.cur_window_q && g_gen[r].u_cmd_gen.cur_hit_d)));
+      bad[9] = ((u_refresh.owed_q != '0) && cmd_wait && ((kind_of(slot.cmd) != KIND_COL)
+          || g_gen[r].u_cmd_gen.cur_window_q));
+      slot_why[r] = bad;
+      inv_slot_bad[r] = bad != '0;
+    end
+  end
+
+  // age matrix of the arbiter against the checker's
+  always_comb begin
+    inv_order_bad = 1'b0;
+    for (int unsigned i = 0; i < NUM_REQ_P; i++) begin
+      for (int unsigned j = 0; j < NUM_REQ_P; j++) begin
+        if ((i != j) && u_arbiter.occupied_q[i] && u_arbiter.occupied_q[j]) begin
+          inv_order_bad = inv_order_bad || (u_arbiter.older_q[i][j] != older_q[i][j])
+              || (older_q[i][j] == older_q[j][i]);
+        end
+      end
+    end
+  end
+
+  // Timer counts never exceed their gap. The vector checks only show that a
+  // phase a timer allows is legal, so the progress proofs need this bound too.
+  logic inv_timer_bad;
+  logic [NUM_BANK_P-1:0] bank_range_bad;
+  logic [NUM_BG_P-1:0] group_range_bad;
+
+  for (genvar t = 0; t < NUM_BANK_P; t++) begin : g_bank_range
+    assign bank_range_bad[t] = (32'(g_bank[t].u_bank_timer.wait_q.act_after_pre) > 32'(larger(gap_rp, gap_rfc)))
+        || (32'(g_bank[t].u_bank_timer.wait_q.act_after_act) > 32'(gap_rc))
+        || (32'(g_bank[t].u_bank_timer.wait_q.col_after_act) > 32'(gap_rcd))
+        || (32'(g_bank[t].u_bank_timer.wait_q.pre_after_act) > 32'(gap_ras))
+        || (32'(g_bank[t].u_bank_timer.wait_q.pre_after_rd) > 32'(gap_rtp))
+        || (32'(g_bank[t].u_bank_timer.wait_q.pre_after_wr) > 32'(gap_wr_rec));
+  end
+
+  for (genvar g = 0; g < NUM_BG_P; g++) begin : g_group_range
+    assign group_range_bad[g] = (32'(u_rank_timer.g_group[g].u_rrd_l.remain_q) > 32'(gap_rrd_l))
+        || (32'(u_rank_timer.g_group[g].u_rrd_s.remain_q) > 32'(gap_rrd_s))
+        || (32'(u_rank_timer.g_group[g].u_ccd_l.remain_q) > 32'(gap_ccd_l))
+        || (32'(u_rank_timer.g_group[g].u_ccd_s.remain_q) > 32'(gap_ccd_s))
+        || (32'(u_rank_timer.g_group[g].u_wtr_l.remain_q) > 32'(gap_wtr_l))
+        || (32'(u_rank_timer.g_group[g].u_wtr_s.remain_q) > 32'(gap_wtr_s));
+  end
+
+  always_comb begin
+    inv_timer_bad = (32'(u_rank_timer.u_rtw.remain_q) > 32'(gap_rtw));
+    for (int unsigned k = 0; k < NUM_FAW; k++) begin
+      inv_timer_bad = inv_timer_bad || (32'(u_rank_timer.faw_remain_q[k]) > 32'(gap_faw));
+    end
+    inv_timer_bad = inv_timer_bad || (bank_range_bad != '0) || (group_range_bad != '0);
+  end
+
+  // refresh engine against its own counters
+  assign init_done_q = u_refresh.init_done_q;
+  assign refresh_state = u_refresh.state_q;
+
+  // longest step waits of the engine
+  logic [T_LONG_W-1:0] wait_longest;
+  logic [T_WAIT_W-1:0] power_longest;
+
+  always_comb begin
+    wait_longest = cfg_timing.t_xpr;
+    wait_longest = (cfg_timing.t_zqinit > wait_longest) ? cfg_timing.t_zqinit : wait_longest;
+    wait_longest = (cfg_timing.t_rfc > wait_longest) ? cfg_timing.t_rfc : wait_longest;
+    wait_longest = (T_LONG_W'(cfg_timing.t_mod) > wait_longest) ? T_LONG_W'(cfg_timing.t_mod)
+        : wait_longest;
+    wait_longest = (T_LONG_W'(cfg_timing.t_mrd) > wait_longest) ? T_LONG_W'(cfg_timing.t_mrd)
+        : wait_longest;
+    wait_longest = (T_LONG_W'(cfg_timing.t_rp) > wait_longest) ? T_LONG_W'(cfg_timing.t_rp)
+        : wait_longest;
+    power_longest = (cfg_timing.t_reset_cyc > cfg_timing.t_cke_cyc) ? cfg_timing.t_reset_cyc
+        : cfg_timing.t_cke_cyc;
+  end
+
+  always_comb begin
+    logic running;
+    logic [T_REFI_W:0] refi;
+    logic [1:0] owed;
+    running = (refresh_state >= REF_RUN) && (refresh_state <= REF_RFC_WAIT);
+    refi = u_refresh.refi_q;
+    owed = u_refresh.owed_q;
+    inv_refresh_bad = regs_sched_init_start && (refresh_state != REF_IDLE);
+    inv_refresh_bad = inv_refresh_bad || (init_done_q != running);
+    inv_refresh_bad = inv_refresh_bad || (!init_done_q && (refresh_state > REF_ZQ_WAIT));
+    inv_refresh_bad = inv_refresh_bad || u_refresh.reseq_busy_q || u_refresh.replay_q;
+    inv_refresh_bad = inv_refresh_bad || (!init_done_q && ((owed != '0) || u_refresh.pending_q
+        || u_refresh.due_fire_q));
+    inv_refresh_bad = inv_refresh_bad || (init_done_q && ((refi == '0)
+        || (refi > (T_REFI_W + 1)'(cfg_timing.t_refi))));
+    inv_refresh_bad = inv_refresh_bad || (u_refresh.due_fire_q
+        != (init_done_q && (refi <= (T_REFI_W + 1)'(NUM_PHASE))));
+    inv_refresh_bad = inv_refresh_bad || (owed == 2'd3);
+    inv_refresh_bad = inv_refresh_bad || (init_done_q && (u_refresh.pending_q
+        != ((owed != '0) || (refresh_state == REF_RFC_WAIT))));
+    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_DRAIN)
+        || (refresh_state == REF_PREA) || (refresh_state == REF_REF)) && (owed == '0));
+    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_DRAIN)
+        || (refresh_state == REF_PREA)) && !u_refresh.prea_for_ref_q);
+    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_RUN)
+        || (refresh_state == REF_DRAIN)) && u_refresh.own_q);
+    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_PREA)
+        || (refresh_state == REF_REF)) && !u_refresh.own_q);
+    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_RUN)
+        || (refresh_state == REF_DRAIN) || (refresh_state == REF_PREA))
+        && (u_refresh.wait_q != '0));
+    inv_refresh_bad = inv_refresh_bad || ((refresh_state == REF_REF)
+        && (u_refresh.wait_q > T_LONG_W'(cfg_timing.t_rp)));
+    inv_refresh_bad = inv_refresh_bad || ((refresh_state == REF_RFC_WAIT)
+        && (u_refresh.wait_q > cfg_timing.t_rfc));
+    inv_refresh_bad = inv_refresh_bad || ((refresh_state >= REF_MRS) && (u_refresh.power_q != '0));
+    inv_refresh_bad = inv_refresh_bad || (u_refresh.power_q > power_longest);
+    inv_refresh_bad = inv_refresh_bad || ((refresh_state < REF_MRS) && (u_refresh.dllk_q != '0));
+    inv_refresh_bad = inv_refresh_bad || (init_done_q && (u_refresh.dllk_q != '0));
+    inv_refresh_bad = inv_refresh_bad || (u_refresh.dllk_q > cfg_timing.t_dllk);
+    inv_refresh_bad = inv_refresh_bad || (u_refresh.wait_q > wait_longest);
   end
 
 `ifdef FORMAL
@@ -925,6 +1328,19 @@ module bfy_sched_formal_sva
   a_prg_refresh :
   assert property (@(posedge clk) !checks_on || (pending_q <= PEND_W'(REFRESH_BOUND)));
 
+  a_prg_due :
+  assert property (@(posedge clk) !checks_on || !due_bad);
+
+  // induction invariants
+  a_inv_order :
+  assert property (@(posedge clk) !checks_on || !inv_order_bad);
+
+  a_inv_refresh :
+  assert property (@(posedge clk) !checks_on || !inv_refresh_bad);
+
+  a_inv_timer :
+  assert property (@(posedge clk) !checks_on || !inv_timer_bad);
+
   for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_req
     // one slot per requestor
     a_own_one_slot :
@@ -984,6 +1400,22 @@ module bfy_sched_formal_sva
     a_prg_entry :
     assert property (@(posedge clk) !checks_on || (count_q[r] == '0)
         || (ledger_q[r][0].age <= AGE_BOUND));
+
+    a_prg_service :
+    assert property (@(posedge clk) !checks_on || (count_q[r] == '0)
+        || (service_q[r] <= SERVICE_W'(SERVICE_BOUND)));
+
+    a_prg_queue :
+    assert property (@(posedge clk) !checks_on || !queue_bad[r]);
+
+    a_prg_step :
+    assert property (@(posedge clk) !checks_on || !service_bad[r]);
+
+    a_inv_ledger :
+    assert property (@(posedge clk) !checks_on || !inv_ledger_bad[r]);
+
+    a_inv_slot :
+    assert property (@(posedge clk) !checks_on || !inv_slot_bad[r]);
   end
 
 `else
@@ -1059,6 +1491,9 @@ module bfy_sched_formal_sva
   assert property (@(posedge clk) disable iff (!checks_on)
       sched_regs_ref_pending |-> pending_q <= PEND_W'(REFRESH_BOUND));
 
+  a_prg_due :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !due_bad);
+
   a_vec_rank :
   assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> rank_vector_bad == '0);
 
@@ -1130,7 +1565,32 @@ module bfy_sched_formal_sva
     a_prg_entry :
     assert property (@(posedge clk) disable iff (!checks_on)
         count_q[r] != '0 |-> ledger_q[r][0].age <= AGE_BOUND);
+
+    a_prg_service :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        count_q[r] != '0 |-> service_q[r] <= SERVICE_W'(SERVICE_BOUND));
+
+    a_prg_queue :
+    assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !queue_bad[r]);
+
+    a_prg_step :
+    assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !service_bad[r]);
+
+    a_inv_ledger :
+    assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !inv_ledger_bad[r]);
+
+    a_inv_slot :
+    assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !inv_slot_bad[r]);
   end
+
+  a_inv_order :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !inv_order_bad);
+
+  a_inv_refresh :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !inv_refresh_bad);
+
+  a_inv_timer :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |-> !inv_timer_bad);
 
 `endif
 
@@ -1145,5 +1605,7 @@ bind bfy_sched bfy_sched_formal_sva #(
     .MARK_CYCLES   (bfy_formal_pkg::MARK_CYCLES),
     .FIFO_BOUND    (bfy_formal_pkg::FIFO_BOUND),
     .ENTER_BOUND   (bfy_formal_pkg::ENTER_BOUND),
-    .REFRESH_BOUND (bfy_formal_pkg::REFRESH_BOUND)
+    .REFRESH_BOUND (bfy_formal_pkg::REFRESH_BOUND),
+    .SERVICE_BOUND (bfy_formal_pkg::SERVICE_BOUND),
+    .STEP_BOUND    (bfy_formal_pkg::STEP_BOUND)
 ) u_bfy_sched_formal_sva (.*);

@@ -112,6 +112,10 @@ module bfy_sched_formal_tb;
   int unsigned stage_low[NUM_REQ_P];
   int unsigned accept_cycle[NUM_REQ_P][$];
   int unsigned longest[NUM_REQ_P];
+  int unsigned longest_fifo;
+  int unsigned longest_idle;
+  int unsigned longest_pending;
+  int unsigned longest_service;
 
   // the banks a requestor owns, in code order
   function automatic logic [BANK_W-1:0] owned_bank(input int unsigned r, input int unsigned pick);
@@ -251,6 +255,10 @@ module bfy_sched_formal_tb;
       activates <= 0;
       precharges <= 0;
       refreshes <= 0;
+      longest_fifo <= 0;
+      longest_idle <= 0;
+      longest_pending <= 0;
+      longest_service <= 0;
       for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
         accepted[r] <= 0;
         columns[r]  <= 0;
@@ -264,6 +272,22 @@ module bfy_sched_formal_tb;
       logic any_column;
       any_column = 1'b0;
       cycle <= cycle + 1;
+
+      // longest step waits, as the proof checker counts them
+      for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
+        if (32'(u_sched.u_bfy_sched_formal_sva.fifo_wait_q[r]) > longest_fifo) begin
+          longest_fifo <= 32'(u_sched.u_bfy_sched_formal_sva.fifo_wait_q[r]);
+        end
+        if (32'(u_sched.u_bfy_sched_formal_sva.service_q[r]) > longest_service) begin
+          longest_service <= 32'(u_sched.u_bfy_sched_formal_sva.service_q[r]);
+        end
+        if (32'(u_sched.u_bfy_sched_formal_sva.idle_q[r]) > longest_idle) begin
+          longest_idle <= 32'(u_sched.u_bfy_sched_formal_sva.idle_q[r]);
+        end
+      end
+      if (32'(u_sched.u_bfy_sched_formal_sva.pending_q) > longest_pending) begin
+        longest_pending <= 32'(u_sched.u_bfy_sched_formal_sva.pending_q);
+      end
       for (int unsigned p = 0; p < NUM_PHASE; p++) begin
         if (issue[p].valid) begin
           case (issue[p].cmd)
@@ -348,6 +372,8 @@ module bfy_sched_formal_tb;
              activates, precharges, refreshes, columns[0], columns[1]);
     $display("formal-sim: longest entry to RD or WR %0d/%0d cycles, bound %0d", longest[0],
              longest[1], ENTRY_BOUND);
+    $display("formal-sim: longest service %0d, FIFO wait %0d, entry wait %0d, refresh pending %0d cycles",
+             longest_service, longest_fifo, longest_idle, longest_pending);
     $finish;
   endtask
 
