@@ -10,7 +10,7 @@ the arbiter's placement and the rank and bank timer vectors. It keeps its own
 record of the DRAM, built from the issue bus alone: for every bank, bank
 group and the rank, the cycle and phase of the last command of each kind, the
 open row of every bank, and for every requestor the accesses its generator
-has accepted and not yet served.
+has accepted and not yet served (the ledger).
 
 Every property is written twice in the checker. The proofs read a clocked
 ``assert property`` of one expression, and Verilator runs a concurrent form
@@ -18,28 +18,42 @@ with ``disable iff`` and an implication. ```ifdef FORMAL`` selects the form,
 and both forms use the same checker signals. In simulation the environment
 assumptions of the proofs become assertions on the testbench.
 
+Besides the properties of the interface specification, the checker states
+invariants that tie its record to the state the scheduler keeps of the same
+thing. They are read through hierarchical names (for example the generator's
+current access and waiting queue, the arbiter's occupied slots and age
+matrix, the refresh engine's state and counters, the timer counts), and they
+are what lets k-induction close without looking back to reset.
+
 Running the proofs
 ------------------
 
 You run everything with ``make formal``, which calls
 ``dv/formal/run_formal.sh``. The script
 
-#. checks that ``sby``, ``yosys``, ``yosys-abc`` and ``verilator`` are
-   installed and that its inputs exist,
+#. checks that ``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``,
+   ``yices-smt2``, ``verilator`` and ``python3`` are installed and that its
+   inputs exist,
+#. runs the simulation and every task of ``dv/formal/bfy_sched.sby`` as
+   parallel jobs, as many as ``nproc`` reports (``FORMAL_JOBS`` overrides
+   it), each task in ``build/formal/<task>``,
+#. gives every task the time-out of its ``timeout`` option and stops an
+   ``sby`` run that outlives it by two minutes,
 #. builds ``bfy_sched_formal_tb`` in Verilator with every checker of
    ``rtl/bfy_sched.f`` and the proof checker, and runs it four times (two
    partitions, with and without a lagging write stage),
-#. runs every task of ``dv/formal/bfy_sched.sby``, ``FORMAL_JOBS`` at a time
-   (8 by default), each in ``build/formal/<task>``,
-#. reads each task's status file and fails on a failed, unknown, timed-out or
-   missing result,
-#. counts a task that takes another task's properties as assumptions as
-   failed when that task did not pass,
-#. prints one line per run and task and closes with ``N passed, N failed``.
+#. passes the results to ``dv/formal/formal_report.py``, which prints one
+   line per task and run and closes with ``N passed, N failed, N known
+   issues``.
 
-A task or simulation run listed in ``dv/formal/known_issues.txt`` still runs
-and is reported, but does not fail the target. A counterexample is written
-to ``build/formal/<task>/engine_0/trace.vcd``.
+A task passes only when its status file says ``PASS``. A failed, unknown or
+timed-out proof, a missing status file, a task without a result and a
+simulation run that does not print its closing line all fail. A task that
+takes another task's properties as assumptions fails when that task did not
+pass. Failing tasks and runs listed in ``dv/known_issues.txt`` under the
+runner ``formal`` (for example ``test formal.prg_entry <reason>``) are
+reported as known issues and do not fail the target. A counterexample is
+written to ``build/formal/<task>/engine_0/``.
 
 Proof environment
 -----------------
@@ -59,16 +73,20 @@ the way the rest of the controller does. Its constants are in
        pulses in the second, and the refresh engine runs the whole power-up
        and mode-register sequence through its own reset path.
        ``dfi_init_complete`` is a free input. Training is off.
+   * - Configuration
+     - Timing, mode registers, partition and ``TRAIN_EN`` are tied to
+       constants, so they hold the same value from reset on and never change
+       after initialization.
    * - Power-up waits
      - ``T_RESET_CYC`` and ``T_CKE_CYC`` are 1 cycle, ``tXPR`` 6, ``tMRD``
-       4, ``tMOD`` 6, ``tZQinit`` and ``tDLLK`` 8. Initialization ends near
-       step 17.
+       4, ``tMOD`` 6, ``tZQinit`` and ``tDLLK`` 8.
    * - Timing
-     - CL 7, CWL 6, tRCD 5, tRP 5, tRAS 10, tRC 15, tRRD_S 4, tRRD_L 6, tFAW
-       24, tCCD_S 4, tCCD_L 6, tWTR_S 2, tWTR_L 5, tWR 6, tRTP 4, tRTW 7, tRFC
-       24, tREFI 1200. tRRD_S and tCCD_S are at their smallest legal value,
-       and tFAW is long enough to bind with two requestors. The bounded tasks
-       shorten tREFI to 64, so that the first refresh falls due near step 33.
+     - CL 5, CWL 5, tRCD 3, tRP 3, tRAS 8, tRC 11, tRRD_S 4, tRRD_L 5, tFAW
+       20, tCCD_S 4, tCCD_L 5, tWTR_S 2, tWTR_L 3, tWR 3, tRTP 3, tRTW 6, tRFC
+       12, tREFI 1300. This is a proof-size set, not a speed bin. tRRD_S and
+       tCCD_S are at their smallest legal value, tFAW binds with two
+       requestors, and ``tREFI`` / 4 cycles is longer than every progress
+       bound.
    * - Partition
      - Requestor 0 owns banks 0 and 4, requestor 1 banks 1 and 5, so both
        requestors have a bank in each bank group.
@@ -149,219 +167,123 @@ Properties
    * - ``a_led_capacity``, ``a_led_staged``
      - A generator takes no fourth access, and a WR is on DFI only with its
        data staged
-   * - ``a_prg_fifo``, ``a_prg_enter``, ``a_prg_refresh``
-     - A command waits at most 12 cycles in the FIFO. A requestor that holds
-       an access and has no command in the FIFO enters its next command
-       within 4 cycles, not counting cycles with a refresh pending or with the
-       oldest access a write whose data is not staged. A refresh is pending
-       for at most 28 cycles
-   * - ``a_prg_entry``
-     - An access gets its RD or WR on DFI at most ``ENTRY_BOUND`` (230)
-       cycles after its generator accepted it
+   * - ``a_inv_ledger``, ``a_inv_slot``, ``a_inv_order``
+     - The ledger holds exactly the generator's current and waiting
+       accesses, in order and inside the partition, with ordered ages. The
+       generator's slot, the arbiter's slot and age matrix and the checker's
+       copy agree, and while a refresh is owed only a RD or WR of an access
+       that started before the due cycle waits in the FIFO
+   * - ``a_inv_refresh``, ``a_inv_timer``
+     - The refresh engine's state, owed count, pending flag, interval
+       counter and step waits are in range and agree with each other. No rank
+       or bank timer count exceeds its gap
+   * - ``a_prg_fifo``, ``a_prg_enter``, ``a_prg_refresh``, ``a_prg_due``
+     - A command waits at most ``FIFO_BOUND`` cycles in the FIFO. A requestor
+       that holds an access and has no command in the FIFO enters its next
+       command within ``ENTER_BOUND`` cycles, not counting cycles with a
+       refresh pending or with the oldest access a write whose data is not
+       staged. A refresh is pending for at most ``REFRESH_BOUND`` cycles, so
+       no refresh is queued behind another
+   * - ``a_prg_step``
+     - Between two commands of the oldest access, or its start and its first
+       command, at most ``STEP_BOUND`` cycles pass without a refresh pending.
+       The access needs at most PRE and ACT before its RD or WR and one ACT
+       more after a refresh, and at most one refresh falls into its service
+   * - ``a_prg_service``
+     - An access gets its RD or WR on DFI at most ``SERVICE_BOUND`` cycles
+       after it starts
+   * - ``a_prg_queue``, ``a_prg_entry``
+     - An access waits behind at most two older ones, and gets its RD or WR
+       on DFI at most ``ENTRY_BOUND`` cycles after its generator accepted it
 
 Exactly one RD or WR per accepted access combines ``a_led_column`` (no RD
 or WR without an accepted access, and each one serves the oldest) with
-``a_prg_entry`` (none is left behind), which is not proved (see Bounded
-progress).
-
-How the timing proof is split
------------------------------
-
-The timing properties as a whole did not close in development runs of about
-40 minutes under a heavy load, so the proof is split, and some tasks take
-other tasks' properties as assumptions. A task holds only when the tasks it
-relies on hold, and ``run_formal.sh`` checks that.
-
-* Rank timing (``tim_rank``) assumes ``a_vec_rank`` (``vec_rank``) and
-  ``a_vec_place`` (``vec_place``). The rank timer's vectors are sound, the
-  arbiter obeys them, and so every ACT, RD and WR on DFI meets the rank
-  constraints.
-* Bank timing (``tim_bank``) assumes ``a_ord_entry``, ``a_ord_hold``,
-  ``a_ord_early`` and ``a_ord_quiet``. A command enters only where its bank
-  allows it, nothing else touches the bank while it waits, it stays legal
-  while it waits, and it is not placed before its entry phase.
-  ``ord_hold`` in turn assumes ``a_ord_entry`` and ``a_ord_quiet``.
-* ``a_own_bank`` (``own_bank``) assumes ``a_own_enter`` and
-  ``a_own_from_slot``.
-
-No task assumes a property that relies, directly or through other tasks, on
-its own. Note that ``a_ord_entry``, ``a_ord_quiet`` and ``a_own_enter`` are
-proved only to a bounded depth (see Results), so bank timing and
-``a_own_bank`` hold without a depth limit only in the states in which those
-three hold.
+``a_prg_entry`` (none is left behind).
 
 Bounded progress
 ----------------
 
-``ENTRY_BOUND`` (N) is 230 cycles from the cycle a generator accepts an
-access to the cycle its RD or WR is on DFI. It is the sum of three step
-bounds, each stated as a property of its own:
+The bounds are in cycles and follow from the proof-size timing.
 
-* A requestor that holds an access and has no command in the FIFO enters its
-  next command within 4 cycles (``a_prg_enter``). The longest wait of its
-  own bank between two commands is write recovery, CWL + 4 + tWR = 16 clocks.
-  Cycles with a refresh pending do not count, nor cycles in which the oldest
-  access is a write without staged data, which the environment limits to 2.
-* A command waits at most 12 cycles in the FIFO (``a_prg_fifo``). An ACT can
-  wait behind one older ACT of the other requestor, and both can wait for
-  tFAW (24 clocks) and tRRD_L.
-* A refresh stays pending for at most 28 cycles (``a_prg_refresh``): the
-  drain of RD and WR that started before the due cycle, write recovery
-  before PREA, tRP and tRFC.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
 
-An access waits behind at most two accesses in its generator, and every
-access needs at most three commands (PRE, ACT, then RD or WR). One command
-takes at most 1 + 4 + 2 + 12 + 1 = 20 cycles, so three accesses take at
-most 180 cycles. A refresh that falls due adds its 28 pending cycles and at
-most one command, the ACT that reopens the row, 48 cycles in all. tREFI is
-300 cycles, so a window of 228 cycles meets at most one refresh, and N is
-rounded up to 230. The bound is loose. The simulation never saw more than 40
-cycles.
+   * - Bound
+     - Cycles
+     - Reason
+   * - ``FIFO_BOUND``
+     - 8
+     - An ACT can wait behind one older ACT of the other requestor, and both
+       can wait for tFAW (20 clocks) and tRRD_L.
+   * - ``ENTER_BOUND``
+     - 4
+     - The longest wait of its own bank between two commands of one
+       requestor is write recovery, CWL + 4 + tWR = 12 clocks.
+   * - ``REFRESH_BOUND``
+     - 24
+     - The drain of a RD or WR that started before the due cycle, write
+       recovery before PREA, tRP and tRFC.
+   * - ``STEP_BOUND``
+     - 16
+     - ``ENTER_BOUND`` + ``FIFO_BOUND`` + ``STAGE_WAIT`` + 2, the entry and
+       the issue cycle.
+   * - ``SERVICE_BOUND``
+     - 105
+     - Five steps (PRE, ACT, RD or WR, one step cut short by a refresh and
+       the ACT after it) and ``REFRESH_BOUND`` + 1 pending cycles.
+   * - ``ENTRY_BOUND``
+     - 315
+     - Three services, the access's own and those of the two accesses ahead
+       of it.
 
-``a_prg_entry`` is not proved. PDR does not close within its time limit, and
-the bounded runs cannot reach an access 230 cycles old. The step bounds are
-proved only to depth 32 (``progress_bmc``), which ends before the first
-refresh falls due, so ``a_prg_refresh`` is exercised only in simulation.
-Bounded progress is therefore a known issue.
+The bounds are loose. The simulation never saw an access wait more than 29
+cycles from entry to its RD or WR, nor a service longer than 17 cycles. Every
+bound is below ``tREFI`` / 4 = 325 cycles, so each covers at most one
+refresh.
+
+How the proof is split
+----------------------
+
+Some tasks take other tasks' properties as assumptions. A task holds only
+when the tasks it relies on hold, and ``formal_report.py`` checks that.
+
+* The base tasks (``vec_rank``, ``vec_bank``, ``vec_place``, ``own_slot``,
+  ``led_capacity``, ``ord_kind``, ``ord_early``, ``tim_refresh``) assume
+  nothing.
+* Rank timing (``tim_rank``) assumes ``a_vec_rank`` and ``a_vec_place``.
+* ``ledger`` proves the invariants with ``a_own_enter``, ``a_ord_entry``,
+  ``a_ord_hold``, ``a_ord_quiet`` and the three ledger properties, assuming
+  the properties of the base tasks.
+* Bank timing (``tim_bank``) assumes ``a_ord_entry``, ``a_ord_hold``,
+  ``a_ord_early`` and ``a_ord_quiet``. ``a_own_bank`` (``own_bank``) assumes
+  ``a_own_enter`` and ``a_own_from_slot``.
+* ``progress`` proves the step bounds assuming everything ``ledger`` proves
+  and assumes, ``service`` proves ``a_prg_step`` and ``a_prg_service``
+  assuming in addition the step bounds, and ``prg_entry`` proves
+  ``a_prg_queue`` and ``a_prg_entry`` assuming in addition
+  ``a_prg_service``.
+
+No task assumes a property that relies, directly or through other tasks, on
+its own.
 
 Results
 -------
 
-The figures below were measured by ``make formal`` on a shared 8-core
-machine with 8 jobs. The whole run took 570 s, including the simulation
-build and runs. A bounded task ends at its depth in steps, and
-initialization ends at step 17. "Proved" means proved for every reachable
-state by PDR after signal-correspondence reduction (``abc scorr; dc2; pdr``).
-
-.. list-table:: Results of ``make formal``
-   :header-rows: 1
-   :widths: 16 34 14 26 10
-
-   * - Task
-     - Properties
-     - Engine
-     - Result
-     - Time
-   * - ``vec_rank``
-     - ``a_vec_rank``
-     - abc pdr
-     - proved
-     - 153 s
-   * - ``vec_bank``
-     - ``a_vec_bank``, ``a_vec_state``
-     - abc pdr
-     - proved
-     - 45 s
-   * - ``vec_place``
-     - ``a_vec_place``
-     - abc pdr
-     - proved
-     - 25 s
-   * - ``tim_rank``
-     - ``a_tim_act_rank``, ``a_tim_col_rank``
-     - abc pdr
-     - proved, assuming ``vec_rank`` and ``vec_place``
-     - 73 s
-   * - ``tim_bank``
-     - ``a_tim_act_bank``, ``a_tim_col_bank``, ``a_tim_pre``
-     - abc pdr
-     - proved, assuming ``a_ord_entry``, ``a_ord_hold``, ``a_ord_early``
-       and ``a_ord_quiet``
-     - 113 s
-   * - ``tim_refresh``
-     - ``a_tim_prea``, ``a_tim_ref``, ``a_tim_window``
-     - abc pdr
-     - proved
-     - 37 s
-   * - ``ord_kind``
-     - ``a_ord_kind``
-     - abc pdr
-     - proved
-     - 25 s
-   * - ``ord_early``
-     - ``a_ord_early``
-     - abc pdr
-     - proved
-     - 25 s
-   * - ``ord_hold``
-     - ``a_ord_hold``
-     - abc pdr
-     - proved, assuming ``a_ord_entry`` and ``a_ord_quiet``
-     - 59 s
-   * - ``ord_entry_bmc``
-     - ``a_ord_entry``
-     - abc bmc3
-     - bounded, depth 26
-     - 85 s
-   * - ``ord_quiet_bmc``
-     - ``a_ord_quiet``
-     - abc bmc3
-     - bounded, depth 36
-     - 42 s
-   * - ``own_slot``
-     - ``a_own_one_slot``, ``a_own_from_slot``, ``a_own_single``,
-       ``a_own_withdraw``
-     - abc pdr
-     - proved
-     - 31 s
-   * - ``own_bank``
-     - ``a_own_bank``
-     - abc pdr
-     - proved, assuming ``a_own_enter`` and ``a_own_from_slot``
-     - 39 s
-   * - ``own_enter_bmc``
-     - ``a_own_enter``
-     - abc bmc3
-     - bounded, depth 48
-     - 39 s
-   * - ``led_capacity``
-     - ``a_led_capacity``, ``a_led_staged``
-     - abc pdr
-     - proved
-     - 32 s
-   * - ``ledger_bmc``
-     - ``a_led_enter``, ``a_led_column``, ``a_led_row_cmd``
-     - abc bmc3
-     - bounded, depth 26
-     - 127 s
-   * - ``progress_bmc``
-     - ``a_prg_fifo``, ``a_prg_enter``, ``a_prg_refresh``
-     - abc bmc3
-     - bounded, depth 32
-     - 111 s
-   * - ``prg_entry``
-     - ``a_prg_entry``
-     - abc pdr
-     - time-out at 480 s, known issue
-     - 482 s
-   * - 4 simulation runs
-     - every property and environment rule, concurrent form
-     - Verilator, 40,000 cycles each
-     - passed, longest entry to RD or WR 38 cycles
-     -
-
-Unbounded PDR runs of ``a_own_enter``, ``a_ord_entry``, ``a_ord_quiet``,
-``a_prg_fifo`` with ``a_prg_enter`` and ``a_prg_refresh``, the three ledger
-properties and ``a_prg_entry`` ran for 15 minutes each in development, on an
-otherwise idle machine, without a result. Earlier runs of ``a_ord_entry``
-and ``a_ord_quiet`` under a heavy load ran for 50 minutes. These are the
-properties that carry data through the generator's queue of waiting
-accesses, and the ones that count cycles across a whole access. Their
-bounded tasks reach no further than the first cycles of traffic, so the
-simulation runs carry most of the evidence for them.
+RESULTS_TABLE
 
 What the proofs leave out
 -------------------------
 
-* Only the shared partition is proved. Other partitions, a requestor with
-  one or no bank, and a partition change while drained are not covered.
+* Only the shared partition and the proof-size timing are proved. Other
+  partitions, a requestor with one or no bank, a partition change while
+  drained and other timing sets are not covered.
 * Rows are limited to two values (see Proof environment).
-* The bounded tasks end 9 to 31 cycles after initialization (step 17),
-  depending on their depth. Only ``own_enter_bmc`` reaches the first refresh,
-  which falls due near step 33 with the shortened tREFI, and it ends during
-  that refresh.
 * Reconfiguration, training, a second initialization and a core reset after
   initialization are not started.
+* A refresh queued behind another (``tREFI`` / 4 cycles shorter than a whole
+  refresh) cannot occur under the proof-size timing, so its PREA rule is not
+  proved here.
 * MRS and ZQCL spacing, the power-up waits and the refresh interval are not
   checked here. ``bfy_refresh_sva`` states them and runs in simulation.
 * The start events and classes for the latency monitor, the DFI data path and

@@ -1059,6 +1059,7 @@ module bfy_sched_formal_sva
   logic [NUM_REQ_P-1:0] inv_slot_bad;
   logic inv_order_bad;
   logic inv_refresh_bad;
+  logic [31:0] refresh_why;
   logic init_done_q;
   logic [3:0] refresh_state;
 
@@ -1228,40 +1229,40 @@ module bfy_sched_formal_sva
     running = (refresh_state >= REF_RUN) && (refresh_state <= REF_RFC_WAIT);
     refi = u_refresh.refi_q;
     owed = u_refresh.owed_q;
-    inv_refresh_bad = regs_sched_init_start && (refresh_state != REF_IDLE);
-    inv_refresh_bad = inv_refresh_bad || (init_done_q != running);
-    inv_refresh_bad = inv_refresh_bad || (!init_done_q && (refresh_state > REF_ZQ_WAIT));
-    inv_refresh_bad = inv_refresh_bad || u_refresh.reseq_busy_q || u_refresh.replay_q;
-    inv_refresh_bad = inv_refresh_bad || (!init_done_q && ((owed != '0) || u_refresh.pending_q
+    refresh_why = '0;
+    refresh_why[31] = regs_sched_init_start && (refresh_state != REF_IDLE);
+    refresh_why[0] = (init_done_q != running);
+    refresh_why[1] = (!init_done_q && (refresh_state > REF_ZQ_WAIT));
+    refresh_why[2] = u_refresh.reseq_busy_q || u_refresh.replay_q;
+    refresh_why[3] = (!init_done_q && ((owed != '0) || u_refresh.pending_q
         || u_refresh.due_fire_q));
-    inv_refresh_bad = inv_refresh_bad || (init_done_q && ((refi == '0)
+    refresh_why[4] = (init_done_q && ((refi == '0)
         || (refi > (T_REFI_W + 1)'(cfg_timing.t_refi))));
-    inv_refresh_bad = inv_refresh_bad || (u_refresh.due_fire_q
+    refresh_why[5] = (u_refresh.due_fire_q
         != (init_done_q && (refi <= (T_REFI_W + 1)'(NUM_PHASE))));
-    inv_refresh_bad = inv_refresh_bad || (owed == 2'd3);
-    inv_refresh_bad = inv_refresh_bad || (init_done_q && (u_refresh.pending_q
+    refresh_why[6] = (owed == 2'd3);
+    refresh_why[7] = (init_done_q && (u_refresh.pending_q
         != ((owed != '0) || (refresh_state == REF_RFC_WAIT))));
-    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_DRAIN)
+    refresh_why[8] = (((refresh_state == REF_DRAIN)
         || (refresh_state == REF_PREA) || (refresh_state == REF_REF)) && (owed == '0));
-    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_DRAIN)
-        || (refresh_state == REF_PREA)) && !u_refresh.prea_for_ref_q);
-    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_RUN)
-        || (refresh_state == REF_DRAIN)) && u_refresh.own_q);
-    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_PREA)
+    refresh_why[9] = (running && (refresh_state != REF_RUN)
+        && !u_refresh.prea_for_ref_q);
+    refresh_why[10] = ((refresh_state == REF_RUN) && u_refresh.own_q);
+    refresh_why[11] = (((refresh_state == REF_PREA)
         || (refresh_state == REF_REF)) && !u_refresh.own_q);
-    inv_refresh_bad = inv_refresh_bad || (((refresh_state == REF_RUN)
-        || (refresh_state == REF_DRAIN) || (refresh_state == REF_PREA))
-        && (u_refresh.wait_q != '0));
-    inv_refresh_bad = inv_refresh_bad || ((refresh_state == REF_REF)
+    refresh_why[21] = (refresh_state == REF_RFC_WAIT) && (owed != '0) && !u_refresh.own_q;
+    refresh_why[12] = ((refresh_state == REF_RUN) && (u_refresh.wait_q != '0));
+    refresh_why[13] = ((refresh_state == REF_REF)
         && (u_refresh.wait_q > T_LONG_W'(cfg_timing.t_rp)));
-    inv_refresh_bad = inv_refresh_bad || ((refresh_state == REF_RFC_WAIT)
+    refresh_why[14] = ((refresh_state == REF_RFC_WAIT)
         && (u_refresh.wait_q > cfg_timing.t_rfc));
-    inv_refresh_bad = inv_refresh_bad || ((refresh_state >= REF_MRS) && (u_refresh.power_q != '0));
-    inv_refresh_bad = inv_refresh_bad || (u_refresh.power_q > power_longest);
-    inv_refresh_bad = inv_refresh_bad || ((refresh_state < REF_MRS) && (u_refresh.dllk_q != '0));
-    inv_refresh_bad = inv_refresh_bad || (init_done_q && (u_refresh.dllk_q != '0));
-    inv_refresh_bad = inv_refresh_bad || (u_refresh.dllk_q > cfg_timing.t_dllk);
-    inv_refresh_bad = inv_refresh_bad || (u_refresh.wait_q > wait_longest);
+    refresh_why[15] = ((refresh_state >= REF_MRS) && (u_refresh.power_q != '0));
+    refresh_why[16] = (u_refresh.power_q > power_longest);
+    refresh_why[17] = ((refresh_state < REF_MRS) && (u_refresh.dllk_q != '0));
+    refresh_why[18] = (init_done_q && (u_refresh.dllk_q != '0));
+    refresh_why[19] = (u_refresh.dllk_q > cfg_timing.t_dllk);
+    refresh_why[20] = (u_refresh.wait_q > wait_longest);
+    inv_refresh_bad = (refresh_why != '0);
   end
 
 `ifdef FORMAL

@@ -13,16 +13,16 @@ RUNNER = "formal"
 
 # Proof tasks that take other tasks' properties as assumptions. Such a proof
 # holds only when every task it relies on has passed in the same run.
+BASE = ["vec_rank", "vec_bank", "vec_place", "own_slot", "led_capacity", "ord_kind", "ord_early",
+        "tim_refresh"]
 RELIES_ON = {
     "tim_rank": ["vec_rank", "vec_place"],
     "tim_bank": ["ledger", "ord_early"],
     "own_bank": ["ledger", "own_slot"],
-    "ledger": ["vec_rank", "vec_bank", "vec_place", "own_slot", "led_capacity", "ord_kind",
-               "ord_early", "tim_refresh"],
-    "progress": ["ledger", "vec_rank", "vec_bank", "vec_place", "own_slot", "led_capacity",
-                 "ord_kind", "ord_early", "tim_refresh"],
-    "prg_entry": ["progress", "ledger", "vec_rank", "vec_bank", "vec_place", "own_slot",
-                  "led_capacity", "ord_kind", "ord_early", "tim_refresh"],
+    "ledger": BASE,
+    "progress": ["ledger"] + BASE,
+    "service": ["progress", "ledger"] + BASE,
+    "prg_entry": ["service", "ledger"] + BASE,
 }
 
 
