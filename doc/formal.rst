@@ -4,7 +4,7 @@ Butterfly-DMC scheduler proofs
 The scheduler, ``bfy_sched``, is proved with SymbiYosys at two requestors and
 four banks (``NUM_REQ_P = 2``, ``NUM_BG_P = 2``, ``BANKS_PER_BG_P = 2``). One
 checker, ``bfy_sched_formal_sva``, is bound into the scheduler. It watches the
-access handshakes, the staging flags and the issue bus, together with the
+access handshakes and the issue bus, together with the
 signals between the scheduler's units: the generator slots and withdrawals,
 the arbiter's placement and the rank and bank timer vectors. It keeps its own
 record of the DRAM, built from the issue bus alone: for every bank, bank
@@ -41,7 +41,7 @@ You run everything with ``make formal``, which calls
    ``sby`` run that outlives it by two minutes,
 #. builds ``bfy_sched_formal_tb`` in Verilator with every checker of
    ``rtl/bfy_sched.f`` and the proof checker, and runs it four times (two
-   partitions, with and without a lagging write stage),
+   partitions, two seeds each),
 #. passes the results to ``dv/formal/formal_report.py``, which prints one
    line per task and run and closes with ``N passed, N failed, N known
    issues``.
@@ -98,15 +98,11 @@ the way the rest of the controller does. Its constants are in
        rows for equality, and an access is compared with the row its bank
        holds when the access starts, so two values give every hit and miss
        sequence.
-   * - Write staging
-     - Once raised, ``port_sched_wstage_valid`` stays high until a WR of its
-       requestor is on the issue bus. While the generator holds a write, the
-       flag is low for at most ``STAGE_WAIT`` (2) cycles in a row.
    * - Reconfiguration
      - ``regs_sched_reseq_start`` stays low.
 
-The simulation drives random traffic under the same access and staging rules,
-which it checks as assertions. It uses rows from four values, and besides the
+The simulation drives random traffic under the same access rule, which it
+checks as an assertion. It uses rows from four values, and besides the
 shared partition one in which each requestor owns one bank group.
 
 Properties
@@ -164,9 +160,8 @@ Properties
        oldest accepted access of its requestor with its bank, row, column,
        buffer index and direction. ACT opens that access's row and PRE closes
        another row
-   * - ``a_led_capacity``, ``a_led_staged``
-     - A generator takes no fourth access, and a WR is on DFI only with its
-       data staged
+   * - ``a_led_capacity``
+     - A generator takes no fourth access
    * - ``a_inv_ledger``, ``a_inv_slot``, ``a_inv_order``
      - The ledger holds exactly the generator's current and waiting
        accesses, in order and inside the partition, with ordered ages. The
@@ -181,8 +176,7 @@ Properties
      - A command waits at most ``FIFO_BOUND`` cycles in the FIFO. A requestor
        that holds an access and has no command in the FIFO enters its next
        command within ``ENTER_BOUND`` cycles, not counting cycles with a
-       refresh pending or with the oldest access a write whose data is not
-       staged. A refresh is pending for at most ``REFRESH_BOUND`` cycles, so
+       refresh pending. A refresh is pending for at most ``REFRESH_BOUND`` cycles, so
        no refresh is queued behind another
    * - ``a_prg_step``
      - Between two commands of the oldest access, or its start and its first
@@ -225,22 +219,22 @@ The bounds are in cycles and follow from the proof-size timing.
      - The drain of a RD or WR that started before the due cycle, write
        recovery before PREA, tRP and tRFC.
    * - ``STEP_BOUND``
-     - 16
-     - ``ENTER_BOUND`` + ``FIFO_BOUND`` + ``STAGE_WAIT`` + 2, the entry and
-       the issue cycle.
+     - 15
+     - ``ENTER_BOUND`` + ``FIFO_BOUND`` + 3, for the entry cycle, the issue
+       cycle and the cycle after a withdrawal, before the refresh is pending.
    * - ``SERVICE_BOUND``
-     - 105
+     - 100
      - Five steps (PRE, ACT, RD or WR, one step cut short by a refresh and
        the ACT after it) and ``REFRESH_BOUND`` + 1 pending cycles.
    * - ``ENTRY_BOUND``
-     - 315
+     - 300
      - Three services, the access's own and those of the two accesses ahead
        of it.
 
-The bounds are loose. The simulation never saw an access wait more than 29
-cycles from entry to its RD or WR, nor a service longer than 17 cycles. Every
-bound is below ``tREFI`` / 4 = 325 cycles, so each covers at most one
-refresh.
+The bounds are loose. In the simulation runs of ``make formal`` no access
+waited more than 31 cycles from entry to its RD or WR, and no service took
+more than 18 cycles. Every bound is below ``tREFI`` / 4 = 325 cycles, so each
+covers at most one refresh.
 
 How the proof is split
 ----------------------
@@ -295,16 +289,6 @@ Findings
 --------
 
 No counterexample remains against the current RTL.
-
-One case was seen against an earlier generator, in simulation with a write
-stage that lags after each WR, and in a bounded run of ``a_led_staged``.
-Requestor 0 writes lines A and B to the same open row. A's WR is on DFI in
-cycle d, B's WR enters the FIFO in cycle d + 1 on the staging flag that
-still described A, the port drops the flag after taking A's data, and B's
-WR is on DFI in cycle d + 2 with no data staged. FIFO entry requires that a WR
-enter only once its port has staged its data. The current generator ignores
-the flag in the cycle its own WR is on the issue bus, and ``a_led_staged``
-now holds without a depth limit.
 
 In a development run, a copy of the rank timer with tCCD_L replaced by
 tCCD_S made ``a_vec_rank`` fail in simulation 30 cycles after reset. That

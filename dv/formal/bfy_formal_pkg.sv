@@ -83,9 +83,6 @@ package bfy_formal_pkg;
       FORMAL_TIMING
   ) + 2 * NUM_PHASE - 2) / NUM_PHASE;
 
-  // cycles a port may leave a held write unstaged
-  localparam int unsigned STAGE_WAIT = 2;
-
   // cycles a command waits in the FIFO, a requestor with an access waits for its
   // next entry, and a refresh stays pending
   localparam int unsigned FIFO_BOUND = 8;
@@ -95,7 +92,7 @@ package bfy_formal_pkg;
   // Non-pending cycles between two own commands of a requestor, then the cycles
   // from the start of an access to its RD or WR (at most five steps and one
   // refresh), and from its entry into the generator (behind two older accesses).
-  localparam int unsigned STEP_BOUND = ENTER_BOUND + FIFO_BOUND + STAGE_WAIT + 2;
+  localparam int unsigned STEP_BOUND = ENTER_BOUND + FIFO_BOUND + 3;
   localparam int unsigned SERVICE_BOUND = REFRESH_BOUND + 1 + 5 * STEP_BOUND;
   localparam int unsigned ENTRY_BOUND = 3 * SERVICE_BOUND;
 

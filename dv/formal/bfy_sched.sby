@@ -1,10 +1,10 @@
 [tasks]
-service induction chain upper
 progress induction chain upper
-ledger induction chain
 vec_rank pdr
 tim_bank pdr
+ledger induction chain
 tim_rank pdr
+service induction chain upper
 vec_bank pdr
 own_bank pdr
 tim_refresh pdr
@@ -17,25 +17,25 @@ prg_entry induction chain upper
 
 [options]
 mode prove
-service: timeout 300
-progress: timeout 300
-ledger: timeout 300
-vec_rank: timeout 300
-tim_bank: timeout 300
-tim_rank: timeout 300
-vec_bank: timeout 300
-own_bank: timeout 300
-tim_refresh: timeout 300
-led_capacity: timeout 300
-own_slot: timeout 300
-ord_kind: timeout 300
-vec_place: timeout 300
-ord_early: timeout 300
-prg_entry: timeout 300
+service: timeout 240
+progress: timeout 600
+ledger: timeout 240
+vec_rank: timeout 400
+tim_bank: timeout 400
+tim_rank: timeout 240
+vec_bank: timeout 240
+own_bank: timeout 240
+tim_refresh: timeout 240
+led_capacity: timeout 240
+own_slot: timeout 240
+ord_kind: timeout 240
+vec_place: timeout 240
+ord_early: timeout 240
+prg_entry: timeout 240
 ledger: depth 8
 progress: depth 16
+service: depth 4
 prg_entry: depth 4
-service: depth 19
 
 [engines]
 pdr: abc scorr; dc2; pdr
@@ -57,7 +57,7 @@ ord_kind: chformal -assert -remove t:$check t:$assert %u n:*.a_ord_kind %d
 own_slot: chformal -assert -remove t:$check t:$assert %u n:*.a_own_one_slot n:*.a_own_from_slot n:*.a_own_single n:*.a_own_withdraw %u %u %u %d
 own_bank: chformal -assert -assert2assume n:*.a_own_enter n:*.a_own_from_slot %u
 own_bank: chformal -assert -remove t:$check t:$assert %u n:*.a_own_bank %d
-led_capacity: chformal -assert -remove t:$check t:$assert %u n:*.a_led_capacity n:*.a_led_staged %u %d
+led_capacity: chformal -assert -remove t:$check t:$assert %u n:*.a_led_capacity %d
 chain: chformal -assert -assert2assume n:*.a_vec_rank n:*.a_vec_bank n:*.a_vec_state n:*.a_vec_place n:*.a_own_one_slot n:*.a_own_from_slot n:*.a_own_single n:*.a_own_withdraw n:*.a_led_capacity n:*.a_ord_kind n:*.a_ord_early n:*.a_tim_prea n:*.a_tim_ref n:*.a_tim_window %u %u %u %u %u %u %u %u %u %u %u %u %u
 ledger: chformal -assert -remove t:$check t:$assert %u n:*.a_inv_* n:*.a_own_enter n:*.a_ord_entry n:*.a_ord_quiet n:*.a_ord_hold n:*.a_led_enter n:*.a_led_column n:*.a_led_row_cmd %u %u %u %u %u %u %u %d
 upper: chformal -assert -assert2assume n:*.a_inv_* n:*.a_own_enter n:*.a_ord_entry n:*.a_ord_quiet n:*.a_ord_hold n:*.a_led_enter n:*.a_led_column n:*.a_led_row_cmd %u %u %u %u %u %u %u

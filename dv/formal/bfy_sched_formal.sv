@@ -7,7 +7,6 @@ module bfy_sched_formal
     input logic                             clk,
     input logic        [FORMAL_NUM_REQ-1:0] port_sched_acc_valid,
     input bfy_access_t [FORMAL_NUM_REQ-1:0] port_sched_acc,
-    input logic        [FORMAL_NUM_REQ-1:0] port_sched_wstage_valid,
     input logic                             dfi_init_complete,
     input logic                             dfi_train_done
 );
@@ -82,7 +81,6 @@ module bfy_sched_formal
       .port_sched_acc_valid   (port_sched_acc_valid),
       .port_sched_acc         (port_sched_acc),
       .sched_port_acc_ready   (sched_port_acc_ready),
-      .port_sched_wstage_valid(port_sched_wstage_valid),
       .sched_issue            (sched_issue),
       .sched_mon_start        (sched_mon_start),
       .dfi_address            (dfi_address),

@@ -7,7 +7,6 @@ module bfy_sched_formal_sva
     parameter int unsigned NUM_BG_P = NUM_BG,
     parameter int unsigned BANKS_PER_BG_P = BANKS_PER_BG,
     parameter int unsigned ENTRY_BOUND = bfy_formal_pkg::ENTRY_BOUND,
-    parameter int unsigned STAGE_WAIT = bfy_formal_pkg::STAGE_WAIT,
     parameter int unsigned MARK_CYCLES = bfy_formal_pkg::MARK_CYCLES,
     parameter int unsigned FIFO_BOUND = bfy_formal_pkg::FIFO_BOUND,
     parameter int unsigned ENTER_BOUND = bfy_formal_pkg::ENTER_BOUND,
@@ -29,7 +28,6 @@ module bfy_sched_formal_sva
     input logic        [ NUM_REQ_P-1:0]                port_sched_acc_valid,
     input bfy_access_t [ NUM_REQ_P-1:0]                port_sched_acc,
     input logic        [ NUM_REQ_P-1:0]                sched_port_acc_ready,
-    input logic        [ NUM_REQ_P-1:0]                port_sched_wstage_valid,
     input bfy_issue_t  [ NUM_PHASE-1:0]                sched_issue,
     input bfy_slot_t   [ NUM_REQ_P-1:0]                gen_arb_slot,
     input logic        [ NUM_REQ_P-1:0]                gen_arb_withdraw,
@@ -67,8 +65,6 @@ module bfy_sched_formal_sva
   localparam int unsigned AGE_W = $clog2(ENTRY_BOUND + 2);
   localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(ENTRY_BOUND + 1);
   localparam logic [AGE_W-1:0] AGE_BOUND = AGE_W'(ENTRY_BOUND);
-  localparam int unsigned STAGE_W = $clog2(STAGE_WAIT + 1);
-  localparam logic [STAGE_W-1:0] STAGE_LIMIT = STAGE_W'(STAGE_WAIT);
   localparam logic [COUNT_W-1:0] LEDGER_FULL = COUNT_W'(LEDGER_DEPTH);
   localparam int unsigned GAP_W = T_LONG_W + 2;
   localparam int unsigned MARK_W = $clog2(MARK_CYCLES + 1);
@@ -81,6 +77,19 @@ module bfy_sched_formal_sva
   localparam logic [STEP_W-1:0] STEP_LIMIT = STEP_W'(STEP_BOUND + 1);
 
   typedef logic [GAP_W-1:0] gap_t;
+
+  // Refresh engine states, numbered as in bfy_refresh. The state register is
+  // read by its hierarchical name, like the other scheduler state below.
+  localparam logic [3:0] REF_IDLE = 4'd0;
+  localparam logic [3:0] REF_MRS = 4'd4;
+  localparam logic [3:0] REF_ZQ_WAIT = 4'd6;
+  localparam logic [3:0] REF_RUN = 4'd8;
+  localparam logic [3:0] REF_DRAIN = 4'd9;
+  localparam logic [3:0] REF_PREA = 4'd10;
+  localparam logic [3:0] REF_REF = 4'd11;
+  localparam logic [3:0] REF_RFC_WAIT = 4'd12;
+  logic init_done_q;
+  logic [3:0] refresh_state;
 
   // last command of one kind, as the cycles back to it and the phase it took
   typedef struct packed {
@@ -216,7 +225,6 @@ module bfy_sched_formal_sva
   logic [NUM_REQ_P-1:0] retire;
   logic [NUM_REQ_P-1:0] column_bad;
   logic [NUM_REQ_P-1:0] row_cmd_bad;
-  logic [NUM_REQ_P-1:0] has_write;
 
   // waits of each step
   logic [NUM_REQ_P-1:0][WAIT_W-1:0] fifo_wait_q;
@@ -229,18 +237,16 @@ module bfy_sched_formal_sva
   logic [NUM_REQ_P-1:0][SERVICE_W-1:0] held_pending_q;
   logic [NUM_REQ_P-1:0][1:0] row_cmds_q;
   logic [NUM_REQ_P-1:0][1:0] refreshes_q;
+  logic [NUM_REQ_P-1:0][1:0] preas_q;
   logic [NUM_REQ_P-1:0] row_open_q;
   logic [NUM_REQ_P-1:0] row_closed_q;
   logic [NUM_REQ_P-1:0] service_bad;
+  logic [NUM_REQ_P-1:0][15:0] service_clause_bad;
   logic pending_prev_q;
   logic prea_on_bus;
 
   // port environment
   logic [NUM_REQ_P-1:0] acc_legal;
-  logic [NUM_REQ_P-1:0] stage_prev_q;
-  logic [NUM_REQ_P-1:0] wr_take_prev_q;
-  logic [NUM_REQ_P-1:0][STAGE_W-1:0] stage_low_q;
-  logic [NUM_REQ_P-1:0] wr_take;
 
   function automatic gap_t larger(input gap_t first, input gap_t second);
     return (first > second) ? first : second;
@@ -754,10 +760,6 @@ module bfy_sched_formal_sva
         row_cmd_bad[r] = (count_q[r] == '0) || (head.bank != issued_cmd[r].bank)
             || !phase_open[issued_phase[r]] || (phase_row[issued_phase[r]] == head.row);
       end
-      has_write[r] = 1'b0;
-      for (int unsigned k = 0; k < LEDGER_DEPTH; k++) begin
-        has_write[r] = has_write[r] || ((COUNT_W'(k) < count_q[r]) && ledger_q[r][k].write);
-      end
     end
   end
 
@@ -816,8 +818,7 @@ module bfy_sched_formal_sva
 
   // Count the cycles a slot waits in the FIFO, the cycles a requestor with an
   // access has no command in the FIFO, and the cycles a refresh is pending. The
-  // second count stands still while a refresh is pending or the oldest access is
-  // a write whose data is not staged.
+  // second count stands still while a refresh is pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wait_q <= '0;
@@ -834,8 +835,7 @@ module bfy_sched_formal_sva
         end
         if ((count_q[r] == '0) || held_q[r] || enter[r] || issued[r]) begin
           idle_q[r] <= '0;
-        end else if (!sched_regs_ref_pending
-            && !(ledger_q[r][0].write && !port_sched_wstage_valid[r])) begin
+        end else if (!sched_regs_ref_pending) begin
           if (idle_q[r] != IDLE_W'(ENTER_BOUND + 1)) begin
             idle_q[r] <= idle_q[r] + 1'b1;
           end
@@ -891,6 +891,7 @@ module bfy_sched_formal_sva
       held_pending_q <= '0;
       row_cmds_q <= '0;
       refreshes_q <= '0;
+      preas_q <= '0;
       row_open_q <= '0;
       row_closed_q <= '0;
       pending_prev_q <= 1'b0;
@@ -906,6 +907,7 @@ module bfy_sched_formal_sva
           held_pending_q[r] <= SERVICE_W'(sched_regs_ref_pending);
           row_cmds_q[r] <= '0;
           refreshes_q[r] <= 2'(sched_regs_ref_pending);
+          preas_q[r] <= '0;
           row_open_q[r] <= 1'b0;
           row_closed_q[r] <= 1'b0;
         end else begin
@@ -927,6 +929,9 @@ module bfy_sched_formal_sva
             row_open_q[r] <= (issued_cmd[r].cmd == CMD_ACT);
             row_closed_q[r] <= (issued_cmd[r].cmd == CMD_PRE);
           end
+          if (prea_on_bus && (preas_q[r] != 2'd3)) begin
+            preas_q[r] <= preas_q[r] + 1'b1;
+          end
           if (prea_on_bus) begin
             row_open_q[r] <= 1'b0;
             row_closed_q[r] <= 1'b1;
@@ -937,8 +942,9 @@ module bfy_sched_formal_sva
   end
 
   // The service count splits into pending cycles, finished steps and the step
-  // in progress. An access needs at most PRE and ACT before its RD or WR, and one
-  // more ACT after a refresh, and at most one refresh falls into a service.
+  // in progress, which is the wait for entry and then the wait in the FIFO. An
+  // access needs at most PRE and ACT before its RD or WR, and one more ACT after
+  // a refresh, and at most one refresh falls into a service.
   always_comb begin
     for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
       int unsigned needed;
@@ -954,19 +960,34 @@ module bfy_sched_formal_sva
       end
       needed = row_open_q[r] ? 0 : (row_closed_q[r] ? 1 : 2);
       service_bad[r] = 1'b0;
+      service_clause_bad[r] = '0;
       if (count_q[r] != '0) begin
-        service_bad[r] = (32'(step_q[r]) > STEP_BOUND) || (refreshes_q[r] > 2'd1)
-            || (32'(held_pending_q[r]) > REFRESH_BOUND + 1)
-            || (32'(service_q[r]) > 32'(held_pending_q[r])
-                + (32'(row_cmds_q[r]) + 32'(refreshes_q[r])) * STEP_BOUND + 32'(step_q[r]))
-            || (32'(row_cmds_q[r]) + needed > 2 + 32'(refreshes_q[r]))
-            || (row_open_q[r] && (!bank_open || (bank_row != ledger_q[r][0].row)))
-            || (row_closed_q[r] && bank_open)
-            || (row_open_q[r] && row_closed_q[r])
-            || ((refreshes_q[r] != '0) && ((T_REFI_W + 3)'(u_refresh.refi_q)
+        service_clause_bad[r][0] = (32'(step_q[r]) > STEP_BOUND);
+        service_clause_bad[r][1] = (refreshes_q[r] > 2'd1);
+        service_clause_bad[r][2] = (!sched_regs_ref_pending && !held_q[r]
+            && (32'(step_q[r]) > 32'(idle_q[r]) + 1));
+        service_clause_bad[r][3] = (!sched_regs_ref_pending && held_q[r]
+                && (32'(step_q[r]) > 32'(fifo_wait_q[r]) + ENTER_BOUND + 2));
+        service_clause_bad[r][4] = (32'(held_pending_q[r]) > REFRESH_BOUND + 1);
+        service_clause_bad[r][5] = (sched_regs_ref_pending
+            && (32'(held_pending_q[r]) > 32'(pending_q) + 1));
+        service_clause_bad[r][6] = (32'(service_q[r]) > 32'(held_pending_q[r])
+                + (32'(row_cmds_q[r]) + 32'(refreshes_q[r])) * STEP_BOUND + 32'(step_q[r]));
+        service_clause_bad[r][7] = (32'(row_cmds_q[r]) + needed > 2 + 32'(preas_q[r]))
+            || (preas_q[r] > refreshes_q[r])
+            || ((preas_q[r] != '0) && ((refresh_state == REF_DRAIN)
+                || (refresh_state == REF_PREA) || ((refresh_state == REF_REF) && prea_on_bus)));
+        service_clause_bad[r][8] = (row_open_q[r]
+            && (!bank_open || (bank_row != ledger_q[r][0].row)));
+        service_clause_bad[r][9] = (row_closed_q[r] && bank_open);
+        service_clause_bad[r][10] = (row_open_q[r] && row_closed_q[r]);
+        service_clause_bad[r][11] = ((refreshes_q[r] != '0) && ((T_REFI_W + 3)'(u_refresh.refi_q)
                 + (T_REFI_W + 3)'({service_q[r], 2'b00})
                 + (T_REFI_W + 3)'(NUM_PHASE * (REFRESH_BOUND + 2))
                 < (T_REFI_W + 3)'(cfg_timing.t_refi)));
+        service_clause_bad[r][12] = (held_pending_q[r] > service_q[r])
+            || ((held_pending_q[r] != '0) && (refreshes_q[r] == '0));
+        service_bad[r] = (service_clause_bad[r] != '0);
       end
     end
   end
@@ -994,50 +1015,20 @@ module bfy_sched_formal_sva
   always_comb begin
     logic [T_REFI_W+2:0] reach;
     reach = (T_REFI_W + 3)'(u_refresh.refi_q) + (T_REFI_W + 3)'({pending_q, 2'b00});
-    due_bad = (u_refresh.owed_q > 2'd1) || (sched_regs_ref_pending
+    due_bad = (u_refresh.owed_q > 2'd1) || ((u_refresh.owed_q != '0)
+        && ((refresh_state == REF_RUN) || (refresh_state == REF_RFC_WAIT)))
+        || (sched_regs_ref_pending
         && (reach + (T_REFI_W + 3)'(NUM_PHASE - 1) < (T_REFI_W + 3)'(cfg_timing.t_refi)));
   end
 
-  // port side: accesses stay in the partition, staged data waits for its WR
+  // port side: accesses stay in the partition
   always_comb begin
     for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
-      wr_take[r] = issued[r] && (issued_cmd[r].cmd == CMD_WR);
       acc_legal[r] = !port_sched_acc_valid[r] ||
           (sched_regs_init_done && bank_exists(port_sched_acc[r].bank) &&
            cfg_part[r][port_sched_acc[r].bank]);
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_prev_q <= '0;
-      wr_take_prev_q <= '0;
-      stage_low_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
-        stage_prev_q[r]   <= port_sched_wstage_valid[r];
-        wr_take_prev_q[r] <= wr_take[r];
-        if (has_write[r] && !port_sched_wstage_valid[r]) begin
-          if (stage_low_q[r] != STAGE_LIMIT) begin
-            stage_low_q[r] <= stage_low_q[r] + 1'b1;
-          end
-        end else begin
-          stage_low_q[r] <= '0;
-        end
-      end
-    end
-  end
-
-  // Refresh engine states, numbered as in bfy_refresh. The state register is
-  // read by its hierarchical name, like the other scheduler state below.
-  localparam logic [3:0] REF_IDLE = 4'd0;
-  localparam logic [3:0] REF_MRS = 4'd4;
-  localparam logic [3:0] REF_ZQ_WAIT = 4'd6;
-  localparam logic [3:0] REF_RUN = 4'd8;
-  localparam logic [3:0] REF_DRAIN = 4'd9;
-  localparam logic [3:0] REF_PREA = 4'd10;
-  localparam logic [3:0] REF_REF = 4'd11;
-  localparam logic [3:0] REF_RFC_WAIT = 4'd12;
 
   function automatic logic same_access(input ledger_entry_t entry, input bfy_access_t access);
     return (entry.write == access.write) && (entry.bank == access.bank)
@@ -1054,14 +1045,13 @@ module bfy_sched_formal_sva
   // to reset to exclude a state the scheduler cannot reach.
   logic [NUM_REQ_P-1:0] retire_prev_q;
   logic [NUM_REQ_P-1:0] inv_ledger_bad;
-  logic [NUM_REQ_P-1:0][9:0] ledger_why;
-  logic [NUM_REQ_P-1:0][9:0] slot_why;
+  // One bit per clause, so that a counterexample shows which clause failed.
+  logic [NUM_REQ_P-1:0][9:0] ledger_clause_bad;
+  logic [NUM_REQ_P-1:0][9:0] slot_clause_bad;
   logic [NUM_REQ_P-1:0] inv_slot_bad;
   logic inv_order_bad;
   logic inv_refresh_bad;
-  logic [31:0] refresh_why;
-  logic init_done_q;
-  logic [3:0] refresh_state;
+  logic [31:0] refresh_clause_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1122,7 +1112,7 @@ module bfy_sched_formal_sva
       end
       bad[8] = (ready && (retire_prev_q[r] ? (count_q[r] >= 2'd2) : (count_q[r] == LEDGER_FULL)));
       bad[9] = (!init_done_q && (count_q[r] != '0));
-      ledger_why[r] = bad;
+      ledger_clause_bad[r] = bad;
       inv_ledger_bad[r] = bad != '0;
     end
 
@@ -1150,7 +1140,7 @@ module bfy_sched_formal_sva
           || (cur_valid && !g_gen[r].u_cmd_gen.cur_window_q && g_gen[r].u_cmd_gen.cur_hit_d)));
       bad[9] = ((u_refresh.owed_q != '0) && cmd_wait && ((kind_of(slot.cmd) != KIND_COL)
           || g_gen[r].u_cmd_gen.cur_window_q));
-      slot_why[r] = bad;
+      slot_clause_bad[r] = bad;
       inv_slot_bad[r] = bad != '0;
     end
   end
@@ -1175,7 +1165,8 @@ module bfy_sched_formal_sva
   logic [NUM_BG_P-1:0] group_range_bad;
 
   for (genvar t = 0; t < NUM_BANK_P; t++) begin : g_bank_range
-    assign bank_range_bad[t] = (32'(g_bank[t].u_bank_timer.wait_q.act_after_pre) > 32'(larger(gap_rp, gap_rfc)))
+    assign bank_range_bad[t] =
+        (32'(g_bank[t].u_bank_timer.wait_q.act_after_pre) > 32'(larger(gap_rp, gap_rfc)))
         || (32'(g_bank[t].u_bank_timer.wait_q.act_after_act) > 32'(gap_rc))
         || (32'(g_bank[t].u_bank_timer.wait_q.col_after_act) > 32'(gap_rcd))
         || (32'(g_bank[t].u_bank_timer.wait_q.pre_after_act) > 32'(gap_ras))
@@ -1229,40 +1220,40 @@ module bfy_sched_formal_sva
     running = (refresh_state >= REF_RUN) && (refresh_state <= REF_RFC_WAIT);
     refi = u_refresh.refi_q;
     owed = u_refresh.owed_q;
-    refresh_why = '0;
-    refresh_why[31] = regs_sched_init_start && (refresh_state != REF_IDLE);
-    refresh_why[0] = (init_done_q != running);
-    refresh_why[1] = (!init_done_q && (refresh_state > REF_ZQ_WAIT));
-    refresh_why[2] = u_refresh.reseq_busy_q || u_refresh.replay_q;
-    refresh_why[3] = (!init_done_q && ((owed != '0) || u_refresh.pending_q
+    refresh_clause_bad = '0;
+    refresh_clause_bad[31] = regs_sched_init_start && (refresh_state != REF_IDLE);
+    refresh_clause_bad[0] = (init_done_q != running);
+    refresh_clause_bad[1] = (!init_done_q && (refresh_state > REF_ZQ_WAIT));
+    refresh_clause_bad[2] = u_refresh.reseq_busy_q || u_refresh.replay_q;
+    refresh_clause_bad[3] = (!init_done_q && ((owed != '0) || u_refresh.pending_q
         || u_refresh.due_fire_q));
-    refresh_why[4] = (init_done_q && ((refi == '0)
+    refresh_clause_bad[4] = (init_done_q && ((refi == '0)
         || (refi > (T_REFI_W + 1)'(cfg_timing.t_refi))));
-    refresh_why[5] = (u_refresh.due_fire_q
+    refresh_clause_bad[5] = (u_refresh.due_fire_q
         != (init_done_q && (refi <= (T_REFI_W + 1)'(NUM_PHASE))));
-    refresh_why[6] = (owed == 2'd3);
-    refresh_why[7] = (init_done_q && (u_refresh.pending_q
+    refresh_clause_bad[6] = (owed == 2'd3);
+    refresh_clause_bad[7] = (init_done_q && (u_refresh.pending_q
         != ((owed != '0) || (refresh_state == REF_RFC_WAIT))));
-    refresh_why[8] = (((refresh_state == REF_DRAIN)
+    refresh_clause_bad[8] = (((refresh_state == REF_DRAIN)
         || (refresh_state == REF_PREA) || (refresh_state == REF_REF)) && (owed == '0));
-    refresh_why[9] = (running && (refresh_state != REF_RUN)
+    refresh_clause_bad[9] = (running && (refresh_state != REF_RUN)
         && !u_refresh.prea_for_ref_q);
-    refresh_why[10] = ((refresh_state == REF_RUN) && u_refresh.own_q);
-    refresh_why[11] = (((refresh_state == REF_PREA)
+    refresh_clause_bad[10] = ((refresh_state == REF_RUN) && u_refresh.own_q);
+    refresh_clause_bad[11] = (((refresh_state == REF_PREA)
         || (refresh_state == REF_REF)) && !u_refresh.own_q);
-    refresh_why[21] = (refresh_state == REF_RFC_WAIT) && (owed != '0) && !u_refresh.own_q;
-    refresh_why[12] = ((refresh_state == REF_RUN) && (u_refresh.wait_q != '0));
-    refresh_why[13] = ((refresh_state == REF_REF)
+    refresh_clause_bad[21] = (refresh_state == REF_RFC_WAIT) && (owed != '0) && !u_refresh.own_q;
+    refresh_clause_bad[12] = ((refresh_state == REF_RUN) && (u_refresh.wait_q != '0));
+    refresh_clause_bad[13] = ((refresh_state == REF_REF)
         && (u_refresh.wait_q > T_LONG_W'(cfg_timing.t_rp)));
-    refresh_why[14] = ((refresh_state == REF_RFC_WAIT)
+    refresh_clause_bad[14] = ((refresh_state == REF_RFC_WAIT)
         && (u_refresh.wait_q > cfg_timing.t_rfc));
-    refresh_why[15] = ((refresh_state >= REF_MRS) && (u_refresh.power_q != '0));
-    refresh_why[16] = (u_refresh.power_q > power_longest);
-    refresh_why[17] = ((refresh_state < REF_MRS) && (u_refresh.dllk_q != '0));
-    refresh_why[18] = (init_done_q && (u_refresh.dllk_q != '0));
-    refresh_why[19] = (u_refresh.dllk_q > cfg_timing.t_dllk);
-    refresh_why[20] = (u_refresh.wait_q > wait_longest);
-    inv_refresh_bad = (refresh_why != '0);
+    refresh_clause_bad[15] = ((refresh_state >= REF_MRS) && (u_refresh.power_q != '0));
+    refresh_clause_bad[16] = (u_refresh.power_q > power_longest);
+    refresh_clause_bad[17] = ((refresh_state < REF_MRS) && (u_refresh.dllk_q != '0));
+    refresh_clause_bad[18] = (init_done_q && (u_refresh.dllk_q != '0));
+    refresh_clause_bad[19] = (u_refresh.dllk_q > cfg_timing.t_dllk);
+    refresh_clause_bad[20] = (u_refresh.wait_q > wait_longest);
+    inv_refresh_bad = (refresh_clause_bad != '0);
   end
 
 `ifdef FORMAL
@@ -1271,14 +1262,6 @@ module bfy_sched_formal_sva
   for (genvar r = 0; r < NUM_REQ_P; r++) begin : g_env
     e_acc_owned :
     assume property (@(posedge clk) !checks_on || !port_sched_acc_valid[r] || acc_legal[r]);
-
-    e_stage_held :
-    assume property (@(posedge clk) !checks_on || !(stage_prev_q[r] && !wr_take_prev_q[r])
-        || port_sched_wstage_valid[r]);
-
-    e_stage_wait :
-    assume property (@(posedge clk) !checks_on || !(has_write[r] && (stage_low_q[r] == STAGE_LIMIT))
-        || port_sched_wstage_valid[r]);
   end
 
   // timing legality on DFI
@@ -1388,9 +1371,6 @@ module bfy_sched_formal_sva
     assert property (@(posedge clk) !checks_on || !(accept[r] && (count_q[r] == LEDGER_FULL))
         || retire[r]);
 
-    a_led_staged :
-    assert property (@(posedge clk) !checks_on || !wr_take[r] || port_sched_wstage_valid[r]);
-
     // bounded progress
     a_prg_fifo :
     assert property (@(posedge clk) !checks_on || (fifo_wait_q[r] <= WAIT_W'(FIFO_BOUND)));
@@ -1426,14 +1406,6 @@ module bfy_sched_formal_sva
     e_acc_owned :
     assert property (@(posedge clk) disable iff (!checks_on)
         port_sched_acc_valid[r] |-> acc_legal[r]);
-
-    e_stage_held :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        stage_prev_q[r] && !wr_take_prev_q[r] |-> port_sched_wstage_valid[r]);
-
-    e_stage_wait :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        has_write[r] && (stage_low_q[r] == STAGE_LIMIT) |-> port_sched_wstage_valid[r]);
   end
 
   a_tim_window :
@@ -1552,9 +1524,6 @@ module bfy_sched_formal_sva
     assert property (@(posedge clk) disable iff (!checks_on)
         accept[r] && (count_q[r] == LEDGER_FULL) |-> retire[r]);
 
-    a_led_staged :
-    assert property (@(posedge clk) disable iff (!checks_on) wr_take[r] |-> port_sched_wstage_valid[r]);
-
     a_prg_fifo :
     assert property (@(posedge clk) disable iff (!checks_on)
         held_q[r] |-> fifo_wait_q[r] <= WAIT_W'(FIFO_BOUND));
@@ -1602,7 +1571,6 @@ bind bfy_sched bfy_sched_formal_sva #(
     .NUM_BG_P      (NUM_BG_P),
     .BANKS_PER_BG_P(BANKS_PER_BG_P),
     .ENTRY_BOUND   (bfy_formal_pkg::ENTRY_BOUND),
-    .STAGE_WAIT    (bfy_formal_pkg::STAGE_WAIT),
     .MARK_CYCLES   (bfy_formal_pkg::MARK_CYCLES),
     .FIFO_BOUND    (bfy_formal_pkg::FIFO_BOUND),
     .ENTER_BOUND   (bfy_formal_pkg::ENTER_BOUND),

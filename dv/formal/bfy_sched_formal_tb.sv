@@ -17,7 +17,6 @@ module bfy_sched_formal_tb;
   logic [NUM_REQ_P-1:0] acc_valid;
   bfy_access_t [NUM_REQ_P-1:0] acc;
   logic [NUM_REQ_P-1:0] acc_ready;
-  logic [NUM_REQ_P-1:0] wstage_valid;
   logic [NUM_REQ_P-1:0][NUM_BANK-1:0] part;
 
   logic init_done;
@@ -68,7 +67,6 @@ module bfy_sched_formal_tb;
       .port_sched_acc_valid   (acc_valid),
       .port_sched_acc         (acc),
       .sched_port_acc_ready   (acc_ready),
-      .port_sched_wstage_valid(wstage_valid),
       .sched_issue            (issue),
       .sched_mon_start        (mon_start),
       .dfi_address            (dfi_address),
@@ -97,7 +95,6 @@ module bfy_sched_formal_tb;
   int unsigned load;
   int unsigned rows;
   int unsigned write_share;
-  int unsigned stage_lag;
 
   // counts for the closing check
   int unsigned cycle;
@@ -108,8 +105,6 @@ module bfy_sched_formal_tb;
   int unsigned precharges;
   int unsigned refreshes;
   int unsigned stall;
-  int unsigned pending_writes[NUM_REQ_P];
-  int unsigned stage_low[NUM_REQ_P];
   int unsigned accept_cycle[NUM_REQ_P][$];
   int unsigned longest[NUM_REQ_P];
   int unsigned longest_fifo;
@@ -187,9 +182,6 @@ module bfy_sched_formal_tb;
     if (!$value$plusargs("writes=%d", write_share)) begin
       write_share = 30;
     end
-    if (!$value$plusargs("stage_lag=%d", stage_lag)) begin
-      stage_lag = 0;
-    end
     void'($urandom(seed));
     choose_partition();
     $display("formal-sim: seed %0d, %0d cycles, partition %0d, load %0d%%, %0d rows, %0d%% writes",
@@ -224,29 +216,6 @@ module bfy_sched_formal_tb;
     end
   end
 
-  // Stage write data as the port does: the next held write is staged in the cycle
-  // its predecessor's WR is on DFI. A first write may wait up to STAGE_WAIT cycles.
-  always @(posedge clk) begin
-    for (int unsigned r = 0; r < NUM_REQ_P; r++) begin
-      logic take;
-      int unsigned held;
-      take = 1'b0;
-      for (int unsigned p = 0; p < NUM_PHASE; p++) begin
-        if (issue[p].valid && (issue[p].cmd == CMD_WR) && (32'(issue[p].req) == r)) begin
-          take = 1'b1;
-        end
-      end
-      held = pending_writes[r] + 32'(acc_valid[r] && acc_ready[r] && acc[r].write) - 32'(take);
-      if (!rst_n) begin
-        wstage_valid[r] <= 1'b0;
-      end else if (take) begin
-        wstage_valid[r] <= (held != 0) && (stage_lag == 0);
-      end else if (!wstage_valid[r] && (held != 0)) begin
-        wstage_valid[r] <= (stage_low[r] + 1 >= STAGE_WAIT) || ($urandom_range(STAGE_WAIT) == 0);
-      end
-    end
-  end
-
   // count traffic and report progress
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,8 +234,6 @@ module bfy_sched_formal_tb;
         writes[r]   <= 0;
         longest[r]  <= 0;
         accept_cycle[r].delete();
-        pending_writes[r] <= 0;
-        stage_low[r] <= 0;
       end
     end else begin
       logic any_column;
@@ -329,9 +296,6 @@ module bfy_sched_formal_tb;
         if (wr_on_dfi) begin
           writes[r] <= writes[r] + 1;
         end
-        pending_writes[r] <= pending_writes[r] + 32'(acc_valid[r] && acc_ready[r] && acc[r].write)
-            - 32'(wr_on_dfi);
-        stage_low[r] <= ((pending_writes[r] != 0) && !wstage_valid[r]) ? stage_low[r] + 1 : 0;
       end
       if (any_column || sched_idle) begin
         stall <= 0;
@@ -372,8 +336,8 @@ module bfy_sched_formal_tb;
              activates, precharges, refreshes, columns[0], columns[1]);
     $display("formal-sim: longest entry to RD or WR %0d/%0d cycles, bound %0d", longest[0],
              longest[1], ENTRY_BOUND);
-    $display("formal-sim: longest service %0d, FIFO wait %0d, entry wait %0d, refresh pending %0d cycles",
-             longest_service, longest_fifo, longest_idle, longest_pending);
+    $display("formal-sim: longest service %0d, FIFO wait %0d, entry wait %0d, %s %0d cycles",
+             longest_service, longest_fifo, longest_idle, "refresh pending", longest_pending);
     $finish;
   endtask
 

@@ -36,7 +36,7 @@ def read_results(path):
                 continue
             fields = line.split("\t")
             if len(fields) != 4:
-                raise ValueError(f"{os.path.basename(path)} line {number} is not name, status, seconds, note")
+                raise ValueError(f"{os.path.basename(path)} line {number} has not four fields")
             results.append(tuple(fields))
     return results
 
@@ -76,7 +76,8 @@ def main():
             continue
         failed_bases = [base for base in RELIES_ON.get(name, []) if status.get(base) != "pass"]
         if failed_bases:
-            tally.record(name, False, f"{detail}, relies on {' '.join(failed_bases)}, which did not pass")
+            bases = " ".join(failed_bases)
+            tally.record(name, False, f"{detail}, relies on {bases}, which did not pass")
         else:
             tally.record(name, True, detail)
 

@@ -15,8 +15,8 @@ SIM_TIMEOUT=900
 # and leaves no status, so it fails.
 GUARD_SECONDS=120
 
-# Simulation runs: partition, staging lag, seed
-SIM_RUNS=("0 0 1" "1 0 2" "0 1 3" "1 1 4")
+# Simulation runs: partition, seed
+SIM_RUNS=("0 1" "1 2" "0 3" "1 4")
 
 start=$SECONDS
 
@@ -54,21 +54,22 @@ simulate() {
     dv/formal/bfy_sched_formal_tb.sv -o bfy_sched_formal_tb >"$BUILD/sim_build.log" 2>&1; then
     echo "formal: simulation build failed, see $BUILD/sim_build.log"
     for run in "${SIM_RUNS[@]}"; do
-      read -r part lag seed <<<"$run"
-      record "sim_part${part}_lag${lag}" "not built" "$((SECONDS - begin))" ""
+      read -r part seed <<<"$run"
+      record "sim_part${part}_seed${seed}" "not built" "$((SECONDS - begin))" ""
     done
     return
   fi
   for run in "${SIM_RUNS[@]}"; do
-    read -r part lag seed <<<"$run"
-    local name=sim_part${part}_lag${lag} log=$BUILD/sim_part${part}_lag${lag}.log
+    read -r part seed <<<"$run"
+    local name=sim_part${part}_seed${seed} log=$BUILD/sim_part${part}_seed${seed}.log
     echo "formal: running $name"
     timeout "$SIM_TIMEOUT" "$sim_dir/bfy_sched_formal_tb" +seed="$seed" +cycles=$SIM_CYCLES \
-      +part="$part" +stage_lag="$lag" +rows=4 +writes=40 +load=80 >"$log" 2>&1
+      +part="$part" +rows=4 +writes=40 +load=80 >"$log" 2>&1
     local status=$?
     if ((status == 0)) && grep -q "^formal-sim: passed" "$log"; then
       record "$name" pass "$((SECONDS - begin))" \
-        "$(grep '^formal-sim: longest' "$log" | sed 's/^formal-sim: //' | paste -sd ';' | sed 's/;/, /')"
+        "$(grep '^formal-sim: longest' "$log" | sed 's/^formal-sim: //' | paste -sd ';' |
+          sed 's/;/, /')"
     else
       grep -E "%Error|FAILED" "$log" | head -3
       record "$name" "exit $status" "$((SECONDS - begin))" ""
@@ -102,15 +103,16 @@ prove() {
 }
 
 # list the proof tasks, longest first as the sby file orders them
-mapfile -t tasks < <(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' "$SBY_FILE")
+mapfile -t tasks < <(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' \
+  "$SBY_FILE")
 if ((${#tasks[@]} == 0)); then
   echo "formal: no tasks found in $SBY_FILE"
   record sby_tasks "none found" 0 ""
 fi
 sim_names=()
 for run in "${SIM_RUNS[@]}"; do
-  read -r part lag seed <<<"$run"
-  sim_names+=("sim_part${part}_lag${lag}")
+  read -r part seed <<<"$run"
+  sim_names+=("sim_part${part}_seed${seed}")
 done
 
 # run the proofs and the simulation, a few at a time
