@@ -8,12 +8,17 @@ API
     owner_of(part, bank) -> requestor index, or None when no one owns it
     bank_group(bank), capacity(mask)
     beat_addresses(addr, length, size, burst) -> list of beat byte addresses
+        INCR beats past a 4 KB boundary wrap to the start of the page.
+    revisits_first_line(addr, length, size, burst) -> True for an INCR burst
+        whose wrapped beats leave the first beat's line and come back to it;
+        such a burst is answered like a FIXED burst.
     burst_lines(addr, length, size, burst) -> line addresses in first-touch order
     beat_lanes(beat_addr, size, first) -> byte lanes of a 16-byte data beat
 """
 
 LINE_BYTES = 64
 BEAT_BYTES = 16
+PAGE_BYTES = 4096
 ALLOWED_BANK_COUNTS = (0, 1, 2, 4, 8, 16)
 
 FIXED, INCR, WRAP = 0, 1, 2
@@ -67,7 +72,8 @@ def beat_addresses(addr, length, size, burst):
         low = (addr // total) * total
         return [low + (addr - low + nbytes * i) % total for i in range(length)]
     aligned = (addr // nbytes) * nbytes
-    return [addr] + [aligned + nbytes * i for i in range(1, length)]
+    page = addr - addr % PAGE_BYTES
+    return [addr] + [page + (aligned - page + nbytes * i) % PAGE_BYTES for i in range(1, length)]
 
 
 def beat_lanes(beat_addr, size):
@@ -77,6 +83,20 @@ def beat_lanes(beat_addr, size):
     for byte in range(beat_addr, aligned + nbytes):
         lanes.append(byte % BEAT_BYTES)
     return lanes
+
+
+def revisits_first_line(addr, length, size, burst):
+    if burst != INCR:
+        return False
+    first = addr - addr % LINE_BYTES
+    left = False
+    for beat in beat_addresses(addr, length, size, burst):
+        line = beat - beat % LINE_BYTES
+        if line != first:
+            left = True
+        elif left:
+            return True
+    return False
 
 
 def burst_lines(addr, length, size, burst):

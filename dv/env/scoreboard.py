@@ -15,6 +15,8 @@ API
     on_b(cycle, bid, resp), on_ar(cycle, arid, addr, length, size, burst),
     on_r(cycle, rid, data, resp, last)
         length in beats (AxLEN + 1), size as AxSIZE, burst 0 FIXED 1 INCR 2 WRAP.
+        FIXED bursts and INCR bursts that revisit their first line end SLVERR,
+        with zero read data, and write nothing.
     expect_line_error(line_addr)
         The next read of that line may end SLVERR with zero data (a dropped
         DFI burst); it must, once, before the run ends.
@@ -32,7 +34,7 @@ API
 
 from collections import deque
 
-from .address import FIXED, LINE_BYTES, beat_addresses, beat_lanes, burst_lines, map_line
+from .address import FIXED, LINE_BYTES, beat_addresses, beat_lanes, burst_lines, map_line, revisits_first_line
 
 OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
@@ -104,14 +106,18 @@ class PortScoreboard:
         beats = beat_addresses(addr, length, size, burst)
         lines = burst_lines(addr, length, size, burst)
         in_range = {line: map_line(self.mask, line) is not None for line in lines}
+        revisit = revisits_first_line(addr, length, size, burst)
         if burst == FIXED:
             resp = SLVERR
         elif not all(in_range.values()):
             resp = DECERR
+        elif revisit:
+            resp = SLVERR
         else:
             resp = OKAY
         return {"id": ident, "addr": addr, "length": length, "size": size, "burst": burst,
-                "beats": beats, "in_range": in_range, "resp": resp, "index": 0}
+                "beats": beats, "in_range": in_range, "resp": resp, "index": 0,
+                "no_access": burst == FIXED or revisit}
 
     # write side
 
@@ -135,7 +141,7 @@ class PortScoreboard:
             self._error(cycle, f"W beat {index} of {record['length']} with wlast {last}")
 
         line = beat - beat % LINE_BYTES
-        if record["burst"] != FIXED and record["in_range"][line]:
+        if not record["no_access"] and record["in_range"][line]:
             base = beat - beat % 16
             for lane in beat_lanes(beat, record["size"]):
                 if (strb >> lane) & 1:
@@ -213,9 +219,11 @@ class PortScoreboard:
             expected = SLVERR
         elif not record["in_range"][line]:
             expected = DECERR
+        elif record["no_access"]:
+            expected = SLVERR
         else:
             expected = OKAY
-        zero_data = expected == DECERR
+        zero_data = expected == DECERR or record["no_access"]
         if expected == OKAY and resp == SLVERR:
             if line not in record["line_err"] and self.error_lines.get(line):
                 self.error_lines[line] -= 1
@@ -227,24 +235,23 @@ class PortScoreboard:
         if resp != expected:
             self._error(cycle, f"rresp {RESP_NAMES[resp]}, expected {RESP_NAMES[expected]} for beat {index} at 0x{beat:x}")
 
-        if record["burst"] != FIXED:
-            base = beat - beat % 16
-            for lane in beat_lanes(beat, record["size"]):
-                address = base + lane
-                value = (data >> (8 * lane)) & 0xFF
-                if zero_data:
-                    allowed = {0}
-                elif resp != OKAY:
-                    continue
-                else:
-                    allowed = self._allowed(address, record["base"][address])
-                if allowed is None:
-                    continue
-                self.counts["checked_bytes"] += 1
-                if value not in allowed:
-                    shown = ", ".join(f"0x{v:02x}" for v in sorted(allowed))
-                    self._error(cycle, f"read byte 0x{address:x} = 0x{value:02x}, expected {shown} (beat {index} of read at 0x{record['addr']:x})")
-                    break
+        base = beat - beat % 16
+        for lane in beat_lanes(beat, record["size"]):
+            address = base + lane
+            value = (data >> (8 * lane)) & 0xFF
+            if zero_data:
+                allowed = {0}
+            elif resp != OKAY:
+                continue
+            else:
+                allowed = self._allowed(address, record["base"][address])
+            if allowed is None:
+                continue
+            self.counts["checked_bytes"] += 1
+            if value not in allowed:
+                shown = ", ".join(f"0x{v:02x}" for v in sorted(allowed))
+                self._error(cycle, f"read byte 0x{address:x} = 0x{value:02x}, expected {shown} (beat {index} of read at 0x{record['addr']:x})")
+                break
 
         record["index"] += 1
         if record["index"] == record["length"]:

@@ -2,7 +2,7 @@
 
 from collections import deque
 
-from env.address import FIXED, WRAP, beat_addresses, map_line
+from env.address import FIXED, WRAP, beat_addresses, map_line, revisits_first_line
 
 NUM_REQ = 8
 RESERVED_BURST = 3
@@ -126,7 +126,7 @@ class _Burst:
         self.beat_line = []
         self.lines = []
         unsupported = burst == RESERVED_BURST or size > MAX_SIZE or (burst == WRAP and length not in WRAP_LENGTHS)
-        self.fixed = burst == FIXED or unsupported
+        self.fixed = burst == FIXED or unsupported or revisits_first_line(addr, length, size, burst)
         self.beats_seen = 0
         if self.fixed:
             self.beat_line = [None] * length

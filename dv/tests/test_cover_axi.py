@@ -8,7 +8,7 @@ from cocotbext.axi import AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
 
 from env.address import INCR, WRAP
-from tb_common import CommandLog, line_addr, pattern, setup
+from tb_common import CommandLog, line_addr, pattern, run_traffic, setup
 
 RESERVED = 3
 BEAT_BYTES = 16
@@ -171,5 +171,131 @@ async def test_incr_crossing_4k(dut):
         problems.append("the burst wrote into the next page")
     if crossing.resp != AxiResp.OKAY or crossing.data != data:
         problems.append(f"crossing read answered {crossing.resp} with other data than written")
+    assert not problems, "\n".join(problems)
+    await env.final_checks()
+
+
+class PortBeats:
+    """Handshakes of one port, recorded next to its scoreboard"""
+
+    def __init__(self, env, port):
+        self.port = port
+        self.events = []
+        env.axi_listeners.append(self.feed)
+
+    def feed(self, port, channel, cycle, fields):
+        if port == self.port:
+            self.events.append((channel, cycle, fields))
+
+    def of(self, channel, since=0):
+        return [fields for name, cycle, fields in self.events if name == channel and cycle >= since]
+
+
+async def check_revisits(env, port, page, cases):
+    """Write and read every (start offset, beats) case as one INCR burst of 16-byte beats; return the problems"""
+    master = env.axi[port]
+    rng = random.Random(page)
+    log = CommandLog(env)
+    beats_log = PortBeats(env, port)
+    problems = []
+    start_cycle = env.cycle
+    start_clock = 4 * env.cycle
+
+    for offset, beats in cases:
+        env.log.info("write of %d beats from page offset 0x%x, expected SLVERR without a DRAM access", beats, offset)
+        response = await raw_write(master, 7, page + offset, 4, INCR, pattern(rng, beats * BEAT_BYTES))
+        if response.resp != AxiResp.SLVERR:
+            problems.append(f"write of {beats} beats at offset 0x{offset:x} answered {response.resp}, expected SLVERR")
+
+        env.log.info("read of %d beats from page offset 0x%x, expected SLVERR and zero data", beats, offset)
+        response = await raw_read(master, 8, page + offset, beats, 4, INCR)
+        if response.resp != AxiResp.SLVERR or any(response.data):
+            problems.append(f"read of {beats} beats at offset 0x{offset:x} answered {response.resp}, "
+                            f"{sum(1 for byte in response.data if byte)} nonzero bytes, expected SLVERR and zero data")
+
+    # Check every handshake of the bursts
+    total = sum(beats for _, beats in cases)
+    w_beats = beats_log.of("w", start_cycle)
+    r_beats = beats_log.of("r", start_cycle)
+    b_responses = beats_log.of("b", start_cycle)
+    if len(w_beats) != total or len(r_beats) != total or len(b_responses) != len(cases):
+        problems.append(f"{len(w_beats)} W beats, {len(r_beats)} R beats and {len(b_responses)} B responses, "
+                        f"expected {total}, {total} and {len(cases)}")
+    bad_r = [fields for fields in r_beats if fields[0] != 8 or fields[1] or fields[2] != AxiResp.SLVERR]
+    if bad_r:
+        rid, rdata, rresp, _ = bad_r[0]
+        problems.append(f"{len(bad_r)} R beats not SLVERR with zero data, first rid {rid} rresp {rresp} rdata 0x{rdata:x}")
+    bad_b = [fields for fields in b_responses if fields != [7, AxiResp.SLVERR]]
+    if bad_b:
+        problems.append(f"B responses {bad_b}, expected bid 7 and SLVERR")
+
+    # Check that no DRAM access was made
+    columns = [(clock, command["cmd"]) for clock, command in log.commands
+               if clock >= start_clock and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
+    if columns:
+        problems.append(f"{len(columns)} DRAM commands during the bursts, expected none, first {columns[:4]}")
+    env.axi_listeners.remove(beats_log.feed)
+    return problems
+
+
+async def carry_on(env, port, page, rng, before):
+    """Normal traffic on the port after the bursts, the page contents, and a drain"""
+    master = env.axi[port]
+    problems = []
+
+    env.log.info("the page still holds the data written before the bursts")
+    response = await master.read(page, 4096)
+    if response.resp != AxiResp.OKAY or response.data != before:
+        problems.append(f"page read answered {response.resp}, data changed: {response.data != before}")
+
+    env.log.info("normal writes and reads on the same port")
+    for offset in (0x10, 0x7C0, 0xF80):
+        data = pattern(rng, 128)
+        if (await master.write(page + offset, data)).resp != AxiResp.OKAY:
+            problems.append(f"write at page offset 0x{offset:x} not OKAY")
+        response = await master.read(page + offset, 128)
+        if response.resp != AxiResp.OKAY or response.data != data:
+            problems.append(f"read back at page offset 0x{offset:x} answered {response.resp} or differs")
+    traffic = await run_traffic(env, [port], 24, rng.getrandbits(32), 40_000, write_rate=0.4)
+    if set(traffic[0].responses) != {AxiResp.OKAY}:
+        problems.append(f"traffic responses {traffic[0].responses}, expected only OKAY")
+
+    env.log.info("drain with CTRL.DRAIN_REQ until STATUS.DRAINED")
+    await env.drain()
+    await env.undrain()
+    response = await master.read(page, 64)
+    if response.resp != AxiResp.OKAY:
+        problems.append(f"read after the drain answered {response.resp}")
+    return problems
+
+
+@cocotb.test()
+async def test_incr_page_revisit(dut):
+    """A 256-beat INCR burst of 16-byte beats with bit 4 or 5 of its start set is answered like a FIXED burst."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    rng = random.Random(303)
+    port = 4
+    page = line_addr(env, port, 0, row=17, col=0)
+    before = pattern(rng, 4096)
+    assert (await env.axi[port].write(page, before)).resp == AxiResp.OKAY
+
+    problems = await check_revisits(env, port, page, [(0x10, 256), (0x2C, 256), (0x3F, 256)])
+    problems += await carry_on(env, port, page, rng, before)
+    assert not problems, "\n".join(problems)
+    await env.final_checks()
+
+
+@cocotb.test()
+async def test_incr_page_revisit_short(dut):
+    """INCR bursts of 254 and 255 beats of 16 bytes whose wrapped beats reach their first line again."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    rng = random.Random(304)
+    port = 4
+    page = line_addr(env, port, 1, row=18, col=0)
+    before = pattern(rng, 4096)
+    assert (await env.axi[port].write(page, before)).resp == AxiResp.OKAY
+
+    problems = await check_revisits(env, port, page, [(0x20, 255), (0x30, 255), (0x30, 254)])
+    problems += await carry_on(env, port, page, rng, before)
     assert not problems, "\n".join(problems)
     await env.final_checks()

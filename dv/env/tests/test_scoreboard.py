@@ -6,7 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 
-from env.address import FIXED, INCR, WRAP, beat_addresses, beat_lanes, burst_lines, map_line, unmap  # noqa: E402
+from env.address import FIXED, INCR, WRAP, beat_addresses, beat_lanes, burst_lines, map_line, revisits_first_line, unmap  # noqa: E402
 from env.params import RESET_PART  # noqa: E402
 from env.phy_model import background_line  # noqa: E402
 from env.scoreboard import DECERR, OKAY, SLVERR, PortScoreboard  # noqa: E402
@@ -32,6 +32,7 @@ class IdealSlave:
 
     def write(self, sb, cycle, ident, addr, length, size, burst, data_bytes):
         sb.on_aw(cycle, ident, addr, length, size, burst)
+        revisit = revisits_first_line(addr, length, size, burst)
         resp = OKAY
         for index, beat in enumerate(beat_addresses(addr, length, size, burst)):
             word = 0
@@ -45,6 +46,8 @@ class IdealSlave:
                     resp = SLVERR
                 elif target is None:
                     resp = max(resp, DECERR)
+                elif revisit:
+                    resp = max(resp, SLVERR)
                 else:
                     target[0][target[1]] = value
             sb.on_w(cycle, word, strb, index == length - 1)
@@ -53,6 +56,7 @@ class IdealSlave:
 
     def read(self, sb, cycle, ident, addr, length, size, burst, corrupt=None, resp_override=None):
         sb.on_ar(cycle, ident, addr, length, size, burst)
+        revisit = revisits_first_line(addr, length, size, burst)
         for index, beat in enumerate(beat_addresses(addr, length, size, burst)):
             word = 0
             resp = OKAY
@@ -62,6 +66,8 @@ class IdealSlave:
                     resp = SLVERR
                 elif target is None:
                     resp = DECERR
+                elif revisit:
+                    resp = SLVERR
                 else:
                     word |= target[0][target[1]] << (8 * lane)
             if corrupt is not None and index == corrupt:
@@ -124,6 +130,20 @@ def test_errors_answered_as_specified():
     sb.assert_clean()
 
 
+def test_page_revisit_answered_as_fixed():
+    sb = PortScoreboard(1, MASK, background=background_line)
+    slave = IdealSlave(MASK)
+    page = 0x3000
+    assert slave.write(sb, 0, 1, page + 0x20, 256, 4, INCR, bytes(range(256)) * 16) == SLVERR
+    assert not sb.committed
+    slave.read(sb, 600, 2, page + 0x10, 256, 4, INCR)
+    slave.read(sb, 1200, 3, page, 256, 4, INCR)
+    assert slave.write(sb, 1800, 4, (1 << 31) + 0x30, 256, 4, INCR, bytes(4096)) == DECERR
+    slave.read(sb, 2400, 5, (1 << 31) + 0x30, 256, 4, INCR)
+    sb.assert_clean()
+    assert sb.idle()
+
+
 def test_faulty_responses_are_caught():
     cases = []
 
@@ -140,6 +160,29 @@ def test_faulty_responses_are_caught():
     sb = PortScoreboard(1, MASK, background=background_line)
     IdealSlave(MASK).read(sb, 0, 1, 1 << 31, 1, 4, INCR, resp_override=OKAY)
     cases.append((sb, "expected DECERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 0x40, 1, 4, FIXED, resp_override=SLVERR, corrupt=0)
+    cases.append((sb, "read byte"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 0x30, 256, 4, INCR, resp_override=OKAY)
+    cases.append((sb, "rresp OKAY, expected SLVERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 0x30, 256, 4, INCR, corrupt=255)
+    cases.append((sb, "read byte"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    sb.on_aw(0, 1, 0x10, 256, 4, INCR)
+    for index in range(256):
+        sb.on_w(1 + index, 0, 0xFFFF, index == 255)
+    sb.on_b(300, 1, OKAY)
+    cases.append((sb, "bresp OKAY, expected SLVERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, (1 << 31) + 0x10, 256, 4, INCR, resp_override=SLVERR)
+    cases.append((sb, "rresp SLVERR, expected DECERR"))
 
     sb = PortScoreboard(1, MASK, background=background_line)
     sb.on_ar(0, 5, 0, 2, 4, INCR)

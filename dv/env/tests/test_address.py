@@ -1,0 +1,113 @@
+"""Beat addresses and the page revisit rule"""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
+
+from env.address import FIXED, INCR, LINE_BYTES, PAGE_BYTES, WRAP, beat_addresses, burst_lines, revisits_first_line  # noqa: E402
+
+SUPPORTED_SIZES = range(5)
+PAGE = 0x7000
+
+
+def returns_to_first_line(addr, length, size):
+    """Reference from the beat list alone: the first line shows up again after another line"""
+    lines = [beat // LINE_BYTES for beat in beat_addresses(addr, length, size, INCR)]
+    first = lines[0]
+    left = [index for index, line in enumerate(lines) if line != first]
+    return bool(left) and first in lines[left[0]:]
+
+
+def stated_rule(addr, length, size):
+    return length == 256 and size == 4 and bool(addr & 0x30)
+
+
+def beat_count_rule(addr, length, size):
+    """Closed form of the beat addresses: the last beat reaches 4 KB past the first beat's line"""
+    return size == 4 and length + ((addr >> 4) & 3) >= 257
+
+
+def sweep():
+    """Every supported size at 256 beats and every page offset, then 16-byte beats of every
+    shorter length, at every offset for 254 and 255 beats and at one offset per 16-byte slot below"""
+    for size in SUPPORTED_SIZES:
+        for offset in range(PAGE_BYTES):
+            yield PAGE + offset, 256, size
+    for length in range(1, 256):
+        for offset in range(PAGE_BYTES):
+            if length >= 254 or offset % 16 == (offset // 16 + length) % 16:
+                yield PAGE + offset, length, 4
+
+
+def test_incr_beats_wrap_inside_the_page():
+    assert beat_addresses(PAGE + 0xFE0, 4, 4, INCR) == [PAGE + 0xFE0, PAGE + 0xFF0, PAGE, PAGE + 0x10]
+    assert beat_addresses(PAGE + 0xFFD, 3, 2, INCR) == [PAGE + 0xFFD, PAGE, PAGE + 4]
+    assert burst_lines(PAGE + 0xFC0, 3, 5, INCR) == [PAGE + 0xFC0, PAGE]
+
+    beats = beat_addresses(PAGE + 0x10, 256, 4, INCR)
+    assert sorted(beats) == [PAGE + 16 * index for index in range(256)]
+    assert beats[-1] == PAGE
+
+
+def test_revisit_follows_the_beat_addresses():
+    mismatches = []
+    for addr, length, size in sweep():
+        found = revisits_first_line(addr, length, size, INCR)
+        if found != returns_to_first_line(addr, length, size) or found != beat_count_rule(addr, length, size):
+            mismatches.append(f"{length} beats of size {size} at 0x{addr:x}")
+    assert not mismatches, f"{len(mismatches)} bursts, first {mismatches[:5]}"
+
+
+def test_stated_rule_at_256_beats():
+    for size in SUPPORTED_SIZES:
+        for offset in range(PAGE_BYTES):
+            addr = PAGE + offset
+            assert revisits_first_line(addr, 256, size, INCR) == stated_rule(addr, 256, size), f"size {size} at 0x{addr:x}"
+
+
+def test_stated_rule_is_exact():
+    # The specification says the revisit happens exactly for 256 beats of 16 bytes with
+    # bit 4 or 5 set, so every other burst of the sweep must leave its first line for good.
+    mismatches = []
+    for addr, length, size in sweep():
+        if revisits_first_line(addr, length, size, INCR) != stated_rule(addr, length, size):
+            mismatches.append((length, size, addr))
+    lengths = sorted({length for length, _, _ in mismatches})
+    examples = [f"{length} beats of size {size} at 0x{addr:x}" for length, size, addr in mismatches[:3]]
+    assert not mismatches, (f"{len(mismatches)} bursts revisit their first line outside the stated rule, "
+                            f"lengths {lengths}, for example {examples}")
+
+
+def test_wrapping_bursts_that_do_not_return():
+    cases = [
+        (PAGE + 0x40, 256, 4),
+        (PAGE + 0x4F, 256, 4),
+        (PAGE + 0xFC0, 256, 4),
+        (PAGE + 0xFE0, 4, 4),
+        (PAGE + 0xFF0, 253, 4),
+        (PAGE + 0x50, 255, 4),
+        (PAGE + 0x60, 254, 4),
+        (PAGE + 0x830, 128, 4),
+        (PAGE + 0x808, 256, 3),
+        (PAGE + 0xFFF, 256, 0),
+    ]
+    for addr, length, size in cases:
+        beats = beat_addresses(addr, length, size, INCR)
+        assert min(beats) < addr - addr % LINE_BYTES, f"0x{addr:x} does not wrap"
+        assert not revisits_first_line(addr, length, size, INCR), f"{length} beats of size {size} at 0x{addr:x}"
+
+
+def test_bursts_that_return():
+    for addr in (PAGE + 0x10, PAGE + 0x20, PAGE + 0x30, PAGE + 0x7F5, PAGE + 0xFF0, PAGE + 0xFFF):
+        assert revisits_first_line(addr, 256, 4, INCR), f"0x{addr:x}"
+    assert not revisits_first_line(PAGE, 256, 4, INCR)
+    assert not revisits_first_line(PAGE + 0x0F, 256, 4, INCR)
+
+
+def test_other_burst_types_do_not_revisit():
+    # A 16-beat WRAP from the middle of a line comes back to it and is a normal burst.
+    lines = [beat - beat % LINE_BYTES for beat in beat_addresses(PAGE + 0x10, 16, 4, WRAP)]
+    assert lines[0] == lines[-1] != lines[4]
+    assert not revisits_first_line(PAGE + 0x10, 16, 4, WRAP)
+    assert not revisits_first_line(PAGE + 0x10, 256, 4, FIXED)
