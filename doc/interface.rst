@@ -324,8 +324,9 @@ burst ends. An INCR burst that crosses a 4 KB boundary, which AXI forbids,
 wraps its beat addresses inside the 4 KB page. If its wrapped beats come
 back to the line of its first beat, the burst is answered like a FIXED
 burst (SLVERR, no DRAM access, W beats consumed). This happens exactly when
-the burst has 256 beats of 16 bytes and bit 4 or bit 5 of its start address
-is set. An exclusive access is performed as a normal access and answered
+the burst has beats of 16 bytes and its length in beats plus bits 5:4 of its
+start address is at least 257 (256 beats with bit 4 or 5 set, 255 beats with
+bit 5 set, or 254 beats with both set). An exclusive access is performed as a normal access and answered
 OKAY. A port returns R beats in AR order and B responses in AW
 order, whatever the IDs. ``rid`` and ``bid`` echo the request's ID.
 

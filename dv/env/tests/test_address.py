@@ -20,11 +20,7 @@ def returns_to_first_line(addr, length, size):
 
 
 def stated_rule(addr, length, size):
-    return length == 256 and size == 4 and bool(addr & 0x30)
-
-
-def beat_count_rule(addr, length, size):
-    """Closed form of the beat addresses: the last beat reaches 4 KB past the first beat's line"""
+    """Closed form of the specification: the last beat reaches 4 KB past the first beat's line"""
     return size == 4 and length + ((addr >> 4) & 3) >= 257
 
 
@@ -54,7 +50,7 @@ def test_revisit_follows_the_beat_addresses():
     mismatches = []
     for addr, length, size in sweep():
         found = revisits_first_line(addr, length, size, INCR)
-        if found != returns_to_first_line(addr, length, size) or found != beat_count_rule(addr, length, size):
+        if found != returns_to_first_line(addr, length, size) or found != stated_rule(addr, length, size):
             mismatches.append(f"{length} beats of size {size} at 0x{addr:x}")
     assert not mismatches, f"{len(mismatches)} bursts, first {mismatches[:5]}"
 
@@ -67,8 +63,8 @@ def test_stated_rule_at_256_beats():
 
 
 def test_stated_rule_is_exact():
-    # The specification says the revisit happens exactly for 256 beats of 16 bytes with
-    # bit 4 or 5 set, so every other burst of the sweep must leave its first line for good.
+    # The specification states when the revisit happens, so every other burst of the sweep
+    # must leave its first line for good.
     mismatches = []
     for addr, length, size in sweep():
         if revisits_first_line(addr, length, size, INCR) != stated_rule(addr, length, size):
