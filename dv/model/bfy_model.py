@@ -472,6 +472,8 @@ class BfyModel:
             if access.cas_clock is None or cycle < access.cas_clock // 4 + PREA_DELAY:
                 return None
         p = self.params
+        if clock < self.last_ref + p.tRFC:
+            return None
         for bank in range(NUM_BANK):
             if self.open_row[bank] is None:
                 continue
@@ -597,8 +599,9 @@ class BfyModel:
                     and self.open_row[gen.queue[0].bank] == gen.queue[0].row
                 ]
             elif due <= cycle:
+                # Keep the queued refresh's own due cycle, so that its PREA and REF_MAX count from it.
                 self.notes.append(f"refresh {number} fell due in cycle {due} while refresh {number - 1} was pending")
-                self.refresh = _Refresh(number, cycle + 1)
+                self.refresh = _Refresh(number, due)
                 self.refresh_count = number
                 self.refresh.drain = []
 

@@ -185,3 +185,21 @@ def test_model_trace_passes_checker_and_bounds(set_name, kind):
     over = [a for a in model.completed if a.latency > bounds[a.req][a.klass]]
     assert not over, f"{len(over)} model latencies over the calculator's bound, first {over[0]}"
     assert model.violations(bounds) == [0] * 8
+
+
+def test_queued_refresh_waits_rfc():
+    """Refresh 2 falls due in cycle 107, while refresh 1 (due 98, PREA at 400, REF at 440) is pending.
+
+    Its PREA is at the first phase-0 clock at or after 4 (107 + 2) = 436 and
+    REF + tRFC = 448, so 448, and its REF follows tRP later at 488.
+    """
+    params = param_sets.load("short_timing").copy(tREFI=36, tRP=40, tRFC=8)
+    model = BfyModel(params, train_en=False)
+    model.set_t0(89)
+    assert [model._due_cycle(number) for number in (1, 2)] == [98, 107]
+    run_until(model, 140)
+
+    maintenance = [(c.clock, c.cmd) for c in model.commands if c.cmd in ("PREA", "REF")]
+    assert maintenance[:4] == [(400, "PREA"), (440, "REF"), (448, "PREA"), (488, "REF")]
+    assert [refresh.due for refresh in model.refreshes[:2]] == [98, 107]
+    assert model.refreshes[1].ref_clock // 4 - model.refreshes[1].due == 15
