@@ -649,8 +649,19 @@ own delay, and at most one is held this way. Its PREA also waits until
 assumes.
 
 The due-to-REF delay (REF cycle minus due cycle) is kept in ``REF_MAX``. A
-delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``. Each bound covers at most
-one refresh, which holds while every bound is below ``tREFI`` / 4 cycles.
+delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``.
+
+The latency analysis lets each access meet at most one refresh, so a bound
+must not exceed ``tREFI`` div 4 - ``P`` cycles. Here ``P`` is the longest
+time from a due cycle to the end of that refresh's pending time, made up of
+the drain (one RD or WR per other requestor), PREA, ``tRP`` and ``tRFC``.
+Refreshes fall due at least ``tREFI`` div 4 cycles apart, and a refresh
+delays only accesses that start before its pending time ends, so an access
+that finishes within such a bound is done before the next refresh falls due.
+At the reset values ``P`` is 180 cycles and the largest supported bound is
+2,680 cycles (checked by ``make test``). The bound calculator refuses a
+parameter set that would need a larger bound. You can still program a
+larger ``BOUND`` value, but the analysis does not cover it.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 """Butterfly-DMC worst-case latency bound calculator."""
 
 import itertools
+import sys
 
 NUM_REQ = 8
 NUM_CLASS = 4
@@ -140,12 +141,21 @@ class BoundCalculator:
         entry - 1 with the worst type (history). Every older ACT or PRE can
         take the victim chain's phase once, one clock each (interferers minus
         the older column commands). The worst split is searched.
+
+        When every requestor that can hold an older column command holds one,
+        the history command is not one of theirs unless its requestor's next
+        command entered by clock entry, which needs the history in cycle
+        entry div 4 - 2 at the latest (FIFO entry is two cycles after the
+        previous command).
         """
         worst = 0
         for count in range(older + 1):
             collisions = interferers - count
+            last_before = entry - 1
+            if count == older:
+                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
             if history:
-                issue = entry - 1 + self.chain(count + 1, last) + collisions
+                issue = max(entry, last_before + self.chain(count + 1, last)) + collisions
             elif count == 0:
                 issue = entry + collisions
             else:
@@ -447,6 +457,21 @@ class BoundCalculator:
             terms["refresh_before_pre_cyc"] = prea_replaces_pre
         return max(plain, with_refresh, prea_replaces_pre)
 
+    def refresh_pending_cycles(self):
+        """Longest time from a due cycle to the end of its refresh's pending time, in cycles."""
+        return -(-self.refresh_block(len(self.active) - 1) // 4)
+
+    def largest_bound(self):
+        """Largest bound for which every access meets at most one refresh.
+
+        Refreshes fall due at least tREFI div 4 cycles apart, and a refresh
+        delays only accesses that start before its pending time ends, at most
+        refresh_pending_cycles() - 1 cycles after its due cycle. An access
+        that finishes within a bound of tREFI div 4 - refresh_pending_cycles()
+        cycles is therefore done before the next refresh falls due.
+        """
+        return self.p.tREFI // 4 - self.refresh_pending_cycles()
+
     def bound(self, req, klass, terms=None):
         if req not in self.active:
             return BOUND_MAX
@@ -455,6 +480,12 @@ class BoundCalculator:
             value = self.open_bound(req, write, terms)
         else:
             value = self.closed_bound(req, write, terms)
+        limit = self.largest_bound()
+        if value > limit:
+            raise BoundRangeError(
+                f"BOUND[{req}][{klass}] would be {value} cycles, above the largest supported bound {limit} "
+                f"(tREFI div 4 = {self.p.tREFI // 4} minus {self.refresh_pending_cycles()} cycles of refresh), "
+                f"so an access could meet two refreshes")
         return min(value, BOUND_MAX)
 
     def table(self):
@@ -462,9 +493,16 @@ class BoundCalculator:
         return [[self.bound(req, klass) for klass in range(NUM_CLASS)] for req in range(NUM_REQ)]
 
     def valid(self):
-        """Every bound covers at most one refresh only while it is below tREFI / 4 cycles."""
-        limit = self.p.tREFI // 4
-        return all(value < limit for row in self.table() for value in row if value != BOUND_MAX)
+        """True when every bound is within largest_bound()."""
+        try:
+            self.table()
+        except BoundRangeError:
+            return False
+        return True
+
+
+class BoundRangeError(ValueError):
+    """A bound of the parameter set is above the largest one the analysis supports."""
 
 
 def bounds(params, part=None):
@@ -474,7 +512,6 @@ def bounds(params, part=None):
 def main():
     import argparse
     import os
-    import sys
 
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     from env import params as param_sets
@@ -482,15 +519,21 @@ def main():
     parser = argparse.ArgumentParser(description="Print the BOUND register values of a parameter set")
     parser.add_argument("sets", nargs="*", default=param_sets.ALL_SETS)
     args = parser.parse_args()
+    failed = False
     for name in args.sets:
         params = param_sets.load(name)
         calc = BoundCalculator(params)
-        print(f"{name}: bounds in cycles, classes {', '.join(CLASS_NAMES)}")
-        for req, row in enumerate(calc.table()):
+        try:
+            table = calc.table()
+        except BoundRangeError as error:
+            print(f"{name}: refused, {error}")
+            failed = True
+            continue
+        print(f"{name}: bounds in cycles, classes {', '.join(CLASS_NAMES)}, largest supported {calc.largest_bound()}")
+        for req, row in enumerate(table):
             print(f"  requestor {req}: " + " ".join(f"{value:5d}" for value in row))
-        if not calc.valid():
-            print(f"  {name}: a bound reaches tREFI / 4 cycles, so it may cover two refreshes")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

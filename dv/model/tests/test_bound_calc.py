@@ -2,7 +2,7 @@
 
 import pytest
 
-from bound_calc import BOUND_MAX, BoundCalculator, Terms
+from bound_calc import BOUND_MAX, BoundCalculator, BoundRangeError, Terms
 from env import params as param_sets
 
 TIMING_IN_BOUND = ["CL", "CWL", "tRCD", "tRP", "tRAS", "tRC", "tRRD_S", "tRRD_L", "tFAW", "tCCD_S", "tCCD_L",
@@ -42,9 +42,30 @@ def test_open_below_closed(set_name):
 def test_bounds_cover_one_refresh(set_name):
     params = param_sets.load(set_name)
     calc = BoundCalculator(params)
-    assert calc.valid(), f"{set_name}: a bound reaches tREFI / 4 = {params.tREFI // 4} cycles"
+    limit = calc.largest_bound()
+    assert calc.valid(), f"{set_name}: a bound is above the largest supported bound {limit}"
+    assert limit == params.tREFI // 4 - -(-calc.refresh_block(len(calc.active) - 1) // 4)
     for row in calc.table():
-        assert all(0 < value < BOUND_MAX for value in row)
+        assert all(0 < value <= limit for value in row)
+
+
+@pytest.mark.parametrize("set_name", param_sets.ALL_SETS)
+def test_refuses_bound_over_one_refresh(set_name):
+    """tREFI is set so that the largest bound equals the largest table value, then one clock lower."""
+    params = param_sets.load(set_name)
+    calc = BoundCalculator(params)
+    largest = max(max(row) for row in calc.table())
+    pending = calc.refresh_pending_cycles()
+    print(f"{set_name}: largest bound {largest} cycles, refresh pending for up to {pending} cycles")
+
+    fits = params.copy(tREFI=4 * (largest + pending))
+    assert BoundCalculator(fits).largest_bound() == largest
+    assert BoundCalculator(fits).table() == calc.table()
+
+    tight = params.copy(tREFI=4 * (largest + pending) - 1)
+    with pytest.raises(BoundRangeError, match="two refreshes"):
+        BoundCalculator(tight).table()
+    assert not BoundCalculator(tight).valid()
 
 
 def test_more_requestors_never_lower():
@@ -70,14 +91,16 @@ def test_single_requestor_by_hand():
     """One requestor on the short set, every term worked out by hand.
 
     Gaps: W to R 9 + 4 + 4 = 17, R to W tRTW 7, same type tCCD_L 5.
-    Open read: entry 8, history at 7, W to R 17, RD at 24, data + 8 + 4 + 3 = 39, cycle 9.
+    The last column command before an entry in cycle c is in cycle c - 2 at
+    the latest, because no other requestor can hold a command.
+    Open read: entry 8, history at 3, W to R 17, RD at 20, data + 8 + 4 + 3 = 35, cycle 8.
     Open write: the data is staged the cycle after the previous WR, so the
-    WR enters at 12, history at 11, R to W 7, WR at 18, data + 8 + 1 + 3 = 30,
-    cycle 7.
+    WR enters at 12, history at 7, R to W 7, WR at 14, data + 8 + 1 + 3 = 26,
+    cycle 6.
     Closed: PRE entry max(8, 3 + 9 + 4 + 6, 3 + 4, -2 + 12) = 22 (phase 2, so the
     cycle may be lost), PRE at 4 (5 + 1) + 2 = 26, ACT entry max(26 + 6, 4 (6 + 2)) = 32,
     ACT at 32 (the only earlier ACT is the victim's own at -2), column entry
-    max(38, 4 (8 + 2)) = 40, WR at 46 (data 58, cycle 14), RD at 56 (data 71, cycle 17).
+    max(38, 4 (8 + 2)) = 40, history at 35, WR at 42 (data 54, cycle 13), RD at 52 (data 67, cycle 16).
     Refresh: PREA waits for WR + 19 from clock -1 (and for D + 2), so 20, REF
     at 28, bus free at 88.
     The victim's ACT issues at 88, RD or WR enters at max(94, 96) = 96 and issues
@@ -87,14 +110,14 @@ def test_single_requestor_by_hand():
     params = param_sets.load("short_timing")
     part = [params.part[0]] + [0] * 7
     calc = BoundCalculator(params, part)
-    assert calc.table()[0] == [9, 35, 7, 35]
+    assert calc.table()[0] == [8, 35, 6, 35]
 
     terms = Terms()
     calc.bound(0, 3, terms)
     assert terms["pre_entry"] == 22
     assert terms["pre_issue"] == 26
     assert terms["act_issue"] == 32
-    assert terms["cas_issue"] == 46
+    assert terms["cas_issue"] == 42
     assert terms["prea_clock"] == 20
     assert terms["refresh_end"] == 88
     assert terms["post_cas"] == 96
@@ -107,3 +130,16 @@ def test_column_chain_alternates():
     assert calc.chain(1, "R") == write_to_read
     assert calc.chain(2, "W") == write_to_read + params.tRTW
     assert calc.chain(8, "W") == 4 * (write_to_read + params.tRTW)
+
+
+def test_largest_bound_reset_values():
+    """Reset values: REF at clock 204 after the due cycle, tRFC 514, so the pending time ends 180 cycles after it.
+
+    Refreshes fall due 11440 div 4 = 2860 cycles apart, which leaves 2860 - 180 = 2680 cycles.
+    """
+    calc = BoundCalculator(param_sets.load("ddr4_2933_jedec"))
+    terms = Terms()
+    calc.refresh_block(7, terms)
+    assert (terms["ref_clock"], terms["refresh_end"]) == (204, 718)
+    assert calc.refresh_pending_cycles() == 180
+    assert calc.largest_bound() == 2680
