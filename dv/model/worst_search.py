@@ -24,6 +24,13 @@ CLOSED_WRITE = 3
 # Cycles between the bursts of one port, so that an AXI master sends each burst's data before the next address
 SPACING = 5
 
+# Largest spacing of the victim's two writes that the search tries
+MAX_VICTIM_GAP = 8
+
+# Bursts that arrive around the end of the refresh, at most MAX_LATE per requestor, cycles after the due cycle
+MAX_LATE = 3
+LATE_WINDOW = (140, 230)
+
 # Testbench master timing: address handshake a cycle after the request, first W beat a cycle after AW
 LAUNCH_LAG = 1
 WRITE_LAG = 1
@@ -33,19 +40,27 @@ START = (-32, [18, 17, 15, 17, 15, 17, 17, 17], [0, 0, 1, 0, 1, 0, 0, 0],
          [[1], [1, 2], [0, 2, 2, 1], [2, 0], [1, 1], [0, 2, 1], [1, 2, 1], [1, 1]])
 
 
+def case_path(victim):
+    """Case file of a victim's pattern: closed_write_worst.json for requestor 0, closed_write_worst_reqN.json else."""
+    name = "closed_write_worst.json" if victim == 0 else f"closed_write_worst_req{victim}.json"
+    return os.path.join(DV, "tests", "cases", name)
+
+
 def owned(mask):
     return [bank for bank in range(16) if (mask >> bank) & 1]
 
 
 def bursts_of(params, victim, genome):
     """Bursts of the pattern with their cycles relative to the due cycle."""
-    offset, deltas, types, tails = genome
+    offset, deltas, types, tails = genome[:4]
+    victim_gap = genome[4] if len(genome) > 4 else SPACING
+    late = genome[5] if len(genome) > 5 else [[] for _ in range(8)]
     part = params.part
     bank = owned(part[victim])[0]
     bursts = [
         (victim, False, unmap(part[victim], bank, 1, 0), -WARM_UP),
         (victim, True, unmap(part[victim], bank, 1, 1), offset),
-        (victim, True, unmap(part[victim], bank, 2, 2), offset + SPACING),
+        (victim, True, unmap(part[victim], bank, 2, 2), offset + victim_gap),
     ]
     for req in range(8):
         if req == victim or not part[req]:
@@ -56,6 +71,8 @@ def bursts_of(params, victim, genome):
         for index, kind in enumerate(tails[req]):
             row = 4 if index == 0 and kind == 2 else 3
             bursts.append((req, bool(kind), unmap(part[req], other, row, 1 + index), at + SPACING * (index + 1)))
+        for index, (late_at, write, row) in enumerate(late[req]):
+            bursts.append((req, bool(write), unmap(part[req], other, row, 16 + index), late_at))
     return bursts
 
 
@@ -72,9 +89,11 @@ def evaluate(params, victim, bursts, write_lag=WRITE_LAG, launch_lag=LAUNCH_LAG)
 
 
 def mutate(genome, rng):
-    offset, deltas, types, tails = genome
+    offset, deltas, types, tails = genome[:4]
+    victim_gap = genome[4] if len(genome) > 4 else SPACING
+    late = [[list(burst) for burst in bursts] for bursts in (genome[5] if len(genome) > 5 else [[]] * 8)]
     deltas, types, tails = list(deltas), list(types), [list(tail) for tail in tails]
-    choice = rng.randrange(6)
+    choice = rng.randrange(11)
     req = rng.randrange(8)
     if choice == 0:
         offset += rng.choice((-2, -1, 1, 2))
@@ -88,10 +107,25 @@ def mutate(genome, rng):
         tails[req].append(rng.randrange(3))
     elif choice == 5 and tails[req]:
         tails[req].pop()
-    return offset, deltas, types, tails
+    elif choice == 6:
+        victim_gap = min(MAX_VICTIM_GAP, max(1, victim_gap + rng.choice((-1, 1))))
+    elif choice == 7 and len(late[req]) < MAX_LATE:
+        late[req].append([rng.randrange(*LATE_WINDOW), rng.randrange(2), rng.choice((3, 4))])
+        late[req].sort()
+    elif choice == 8 and late[req]:
+        late[req].pop(rng.randrange(len(late[req])))
+    elif choice == 9 and late[req]:
+        burst = late[req][rng.randrange(len(late[req]))]
+        burst[0] += rng.choice((-3, -2, -1, 1, 2, 3))
+        late[req].sort()
+    elif choice == 10 and late[req]:
+        burst = late[req][rng.randrange(len(late[req]))]
+        index = rng.choice((1, 2))
+        burst[index] = 1 - burst[index] if index == 1 else 7 - burst[index]
+    return offset, deltas, types, tails, victim_gap, late
 
 
-def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_better=None):
+def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_better=None, start=START):
     """Hill climb from START towards the longest closed write of the victim.
 
     The pattern puts the victim's closed write just ahead of a refresh. The
@@ -104,7 +138,7 @@ def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_
     victim's latency in the model. The result is written as a test case file.
     """
     rng = random.Random(seed)
-    best_genome = START
+    best_genome = start
     best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag)
     log(f"start: victim latency {best} cycles")
     for step in range(iterations):
@@ -128,8 +162,15 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--iterations", type=int, default=3000)
     parser.add_argument("--write-lag", type=int, default=WRITE_LAG, help="cycles from AW handshake to the first W handshake")
-    parser.add_argument("--output", default=os.path.join(DV, "tests", "cases", "closed_write_worst.json"))
+    parser.add_argument("--start", help="case file whose pattern the search starts from")
+    parser.add_argument("--output", help="case file to write, by default the victim's own in dv/tests/cases")
     args = parser.parse_args()
+    if args.output is None:
+        args.output = case_path(args.victim)
+    start = START
+    if args.start:
+        with open(args.start, encoding="utf-8") as handle:
+            start = tuple(json.load(handle)["genome"])
 
     params = param_sets.load(args.set)
     bound = BoundCalculator(params).table()[args.victim][CLOSED_WRITE]
@@ -138,11 +179,13 @@ def main():
             "description": ("Closed-write worst pattern around one refresh, generated by dv/model/worst_search.py; "
                             "cycles are relative to the due cycle of the refresh"),
             "generator": f"dv/model/worst_search.py --set {args.set} --victim {args.victim} --seed {args.seed} "
-                         f"--iterations {args.iterations} --write-lag {args.write_lag}",
+                         f"--iterations {args.iterations} --write-lag {args.write_lag}"
+                         + (f" --start {args.start}" if args.start else ""),
             "set": args.set,
             "victim": args.victim,
             "model_latency": best,
             "bound": bound,
+            "genome": list(genome),
             "bursts": [{"port": req, "write": write, "addr": f"0x{addr:x}", "at": at}
                        for req, write, addr, at in bursts_of(params, args.victim, genome)],
         }
@@ -150,7 +193,8 @@ def main():
             json.dump(case, handle, indent=1)
             handle.write("\n")
 
-    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, on_better=write_case)
+    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, on_better=write_case,
+                          start=start)
     write_case(best, genome)
     print(f"{args.set}: victim {args.victim} closed write {best} cycles, bound {bound}, ratio {best / bound:.3f}")
     print(f"written {os.path.relpath(args.output, os.getcwd())}")

@@ -9,8 +9,9 @@ from cocotb.triggers import FallingEdge
 from model_common import model_checks, model_setup, rng_for
 from tb_common import LINE, pattern
 
-CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "closed_write_worst.json")
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
 TARGET = 0.90
+NUM_REQ = 8
 CLOSED_WRITE = 3
 
 # Shift of the whole pattern and of its writes against the model's cycles
@@ -34,10 +35,18 @@ async def launch(env, bursts, rng):
         await task
 
 
+def case_file(requestor):
+    name = "closed_write_worst.json" if requestor == 0 else f"closed_write_worst_req{requestor}.json"
+    return os.path.join(CASES, name)
+
+
 @cocotb.test()
-async def test_closed_write_tightness(dut):
-    with open(CASE, encoding="utf-8") as handle:
+@cocotb.parametrize(requestor=list(range(NUM_REQ)))
+async def test_closed_write_tightness(dut, requestor):
+    """The requestor's worst constructed closed write must reach TARGET of its closed-write bound."""
+    with open(case_file(requestor), encoding="utf-8") as handle:
         case = json.load(handle)
+    assert case["victim"] == requestor, f"{case_file(requestor)} holds the pattern of requestor {case['victim']}"
     env, probe, bounds = await model_setup(dut, case["set"], max_cycles=60_000)
     env.max_cycles = env.cycle + 2 * len(SHIFTS) * (env.params.tREFI // 4) + 6_000
     victim = case["victim"]
@@ -72,7 +81,7 @@ async def test_closed_write_tightness(dut):
                      "(%d model mismatches so far), %.3f of the bound", attempt, shift, write_shift, number, latency,
                      probe.mismatch_count, latency / bound)
 
-    problems = await model_checks(env, probe, bounds, "worst", compare=False)
+    problems = await model_checks(env, probe, bounds, f"worst_req{victim}", compare=False)
     seen = await env.read_reg(f"MAXLAT[{victim}][{CLOSED_WRITE}]")
     ratio = seen / bound
     env.log.info("closed-write tightness: MAXLAT[%d][3] %d cycles, model %d, bound %d, ratio %.3f (target %.2f)",
