@@ -166,7 +166,6 @@ class _Generator:
         self.queue = deque()
         self.last_cas_cycle = NEVER
         self.last_cmd_cycle = NEVER
-        self.last_wr_cycle = NEVER
         self.recent = deque(maxlen=4)
 
 
@@ -188,9 +187,9 @@ class BfyModel:
     the commands predicted on DFI in that cycle and advances to the next one.
     Event methods: ar(), aw(), w(), r(), init_complete(), train_done().
 
-    reading is accepted from callers written while the port window, the
-    write staging and the PREA cycle were open points. The specification
-    now fixes them, and the model follows it whatever is passed.
+    reading is accepted from callers written while the port window and the
+    PREA cycle were open points. The specification now fixes them, and the
+    model follows it whatever is passed.
 
     T0 with training is taken as the cycle after dfi_train_done is first
     seen high, and dfi_train_start as rising in the first cycle whose first
@@ -401,9 +400,6 @@ class BfyModel:
                         self.bank_wr[bank] + p.CWL + 4 + p.tWR)
         else:
             entry = max(entry, self.bank_act[bank] + p.tRCD)
-            if cmd == "WR":
-                staged = max(access.entry_cycle, gen.last_wr_cycle + 1)
-                entry = max(entry, 4 * (staged + 2))
         return entry, cmd, access
 
     def _rank_legal(self, cmd, bank, clock):
@@ -557,7 +553,6 @@ class BfyModel:
             if cmd == "WR":
                 self.group_wr[group] = clock
                 self.bank_wr[bank] = clock
-                gen.last_wr_cycle = command.cycle
             else:
                 self.last_rd = clock
                 self.bank_rd[bank] = clock

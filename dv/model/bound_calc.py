@@ -12,8 +12,8 @@ ACT_TO_ACT_MIN = 13
 # PREA is on DFI no earlier than two cycles after the due cycle and after the last drained RD or WR
 PREA_DELAY = 2
 
-# A write line is staged the cycle after the previous write's WR, and its WR enters two cycles after staging
-WR_STAGE_ENTRY = 12
+# Latest FIFO entry of a drained RD or WR from clock 4 D, two cycles after a command in cycle D - 1
+DRAIN_ENTRY = 4
 
 # The victim's previous ACT, relative to clock 4 S: its RD or WR issued by clock 3 and entered no earlier than
 # two cycles after the ACT's cycle, so the ACT was at clock -2 at the latest (tRCD would give 3 - tRCD, which
@@ -72,8 +72,6 @@ class BoundCalculator:
     * at most one ACT, one RD or WR and one PRE issue per cycle, a candidate
       that finds its phase taken by an older candidate moves to a later phase,
       and a second PRE waits for the next cycle;
-    * write staging: a WR enters no earlier than two cycles after its data is
-      staged, which is the cycle after the requestor's previous WR;
     * refresh: at most one refresh falls into a bound; its drain, PREA (two
       cycles after the due cycle and after the last drained RD or WR at the
       earliest), tRP, REF and tRFC are counted. The refresh can fall due
@@ -307,15 +305,10 @@ class BoundCalculator:
     # one class at a time
 
     def open_bound(self, req, write, terms=None):
-        """Row hit: the RD enters at 4 (S + 2) and waits for the column chain, then data.
-
-        A WR enters at 4 (S + 3) at the latest: its data is staged in the cycle
-        after the requestor's previous WR (at cycle S at the latest) and the WR
-        enters two cycles after staging.
-        """
+        """Row hit: the RD or WR enters at 4 (S + 2) and waits for the column chain, then data."""
         kind = "W" if write else "R"
         interferers = len(self.active) - 1
-        entry = WR_STAGE_ENTRY if write else self.front()
+        entry = self.front()
         issue = self.column_wait(entry, interferers, interferers, kind)
         done = issue + self.data_delay(write)
         if terms is not None:
@@ -348,10 +341,10 @@ class BoundCalculator:
     def drain_issue(self, kinds, count):
         """Issue clocks of a history command and count drain commands of the given types, from clock 4 D.
 
-        A drain command i (oldest first) enters by the later of 4 (D + 2) (a
-        WR whose data is staged after its requestor's previous WR) and its
-        requestor's ACT + tRCD, where the j-th latest ACT before D issued
-        at clock -1 - 4 j at the latest. Drain commands issue in age order
+        A drain command i (oldest first) enters by the later of 4 (D + 1)
+        (its requestor's previous command, or the start of a row hit, is in
+        cycle D - 1 at the latest) and its requestor's ACT + tRCD, where the
+        j-th latest ACT before D issued at clock -1 - 4 j at the latest. Drain commands issue in age order
         with nothing else between them, so each issues at its entry or one
         gap after the command before it, and the one before the first is a
         command issued at clock -1 at the latest.
@@ -359,7 +352,7 @@ class BoundCalculator:
         p = self.p
         issue = [-1]
         for index, (before, kind) in enumerate(zip(kinds, kinds[1:])):
-            entry = max(8, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
+            entry = max(DRAIN_ENTRY, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
             issue.append(max(entry, issue[-1] + self.gap(before, kind)))
         return issue
 

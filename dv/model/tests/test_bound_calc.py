@@ -94,9 +94,7 @@ def test_single_requestor_by_hand():
     The last column command before an entry in cycle c is in cycle c - 2 at
     the latest, because no other requestor can hold a command.
     Open read: entry 8, history at 3, W to R 17, RD at 20, data + 8 + 4 + 3 = 35, cycle 8.
-    Open write: the data is staged the cycle after the previous WR, so the
-    WR enters at 12, history at 7, R to W 7, WR at 14, data + 8 + 1 + 3 = 26,
-    cycle 6.
+    Open write: entry 8, history at 3, R to W 7, WR at 10, data + 8 + 1 + 3 = 22, cycle 5.
     Closed: PRE entry max(8, 3 + 9 + 4 + 6, 3 + 4, -2 + 12) = 22 (phase 2, so the
     cycle may be lost), PRE at 4 (5 + 1) + 2 = 26, ACT entry max(26 + 6, 4 (6 + 2)) = 32,
     ACT at 32 (the only earlier ACT is the victim's own at -2), column entry
@@ -110,7 +108,7 @@ def test_single_requestor_by_hand():
     params = param_sets.load("short_timing")
     part = [params.part[0]] + [0] * 7
     calc = BoundCalculator(params, part)
-    assert calc.table()[0] == [8, 35, 6, 35]
+    assert calc.table()[0] == [8, 35, 5, 35]
 
     terms = Terms()
     calc.bound(0, 3, terms)

@@ -203,3 +203,25 @@ def test_queued_refresh_waits_rfc():
     assert maintenance[:4] == [(400, "PREA"), (440, "REF"), (448, "PREA"), (488, "REF")]
     assert [refresh.due for refresh in model.refreshes[:2]] == [98, 107]
     assert model.refreshes[1].ref_clock // 4 - model.refreshes[1].due == 15
+
+
+def test_consecutive_writes_enter_two_cycles_after_wr():
+    """Two write lines of one burst to an idle bank: the second WR enters 4 (d + 2) after the first WR's cycle d.
+
+    AW in cycle 140 and W beats 140 to 147: the lines enter their generator in
+    146 and 150. ACT at 4 (146 + 2) = 592, first WR at ACT + tRCD = 613 (cycle
+    153), which is also the second access's start. The second WR enters at
+    4 (153 + 2) = 620 and issues at 613 + tCCD_L = 621, cycle 155.
+    """
+    model = fresh()
+    lines = address(model, 0, 0, 6, 2)
+    events = {140: [lambda m: m.aw(0, lines, 8, 4, INCR)]}
+    for cycle in range(140, 148):
+        events.setdefault(cycle, []).append(lambda m: m.w(0))
+    run_until(model, 200, events)
+    writes = [c for c in model.commands if c.cmd == "WR"]
+    assert [c.clock for c in model.commands] == [592, 613, 621], model.commands
+    accesses = [a for a in model.completed if a.write]
+    assert [a.entry_cycle for a in accesses] == [146, 150]
+    assert accesses[1].start == writes[0].cycle == 153
+    assert writes[1].cycle == writes[0].cycle + 2
