@@ -11,7 +11,6 @@ from tb_common import LINE, pattern
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
 TARGET = 0.90
-NUM_REQ = 8
 CLOSED_WRITE = 3
 
 # Shift of the whole pattern and of its writes against the model's cycles
@@ -41,7 +40,7 @@ def case_file(requestor):
 
 
 @cocotb.test()
-@cocotb.parametrize(requestor=list(range(NUM_REQ)))
+@cocotb.parametrize(requestor=[0, 1, 2, 3, 4, 5, 6, 7])
 async def test_closed_write_tightness(dut, requestor):
     """The requestor's worst constructed closed write must reach TARGET of its closed-write bound."""
     with open(case_file(requestor), encoding="utf-8") as handle:
