@@ -304,7 +304,7 @@ Data, monitor, refresh and resets
      - ``test_model_bounds.test_bounds_adversarial`` (2 sets),
        ``test_model_bounds.test_bounds_random_reads_writes``,
        ``test_traffic.test_random_traffic`` (3 sets),
-       ``test_model_worst.test_closed_write_tightness``
+       ``test_model_worst.test_closed_write_tightness`` (8 requestors)
      - none
      - Bound calculator, reference model
    * - Initialization sequence and waits, training (Initialization)

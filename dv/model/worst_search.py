@@ -14,7 +14,7 @@ sys.path[:0] = [DV, HERE]
 from bfy_model import BfyModel  # noqa: E402
 from bound_calc import BoundCalculator  # noqa: E402
 from env import params as param_sets  # noqa: E402
-from env.address import unmap  # noqa: E402
+from env.address import map_line, unmap  # noqa: E402
 from traffic import Burst, run_model  # noqa: E402
 
 T0 = 10
@@ -30,6 +30,7 @@ MAX_VICTIM_GAP = 8
 # Bursts that arrive around the end of the refresh, at most MAX_LATE per requestor, cycles after the due cycle
 MAX_LATE = 3
 LATE_WINDOW = (140, 230)
+LATE_CHOICES = (7, 8, 9, 10)
 
 # Testbench master timing: address handshake a cycle after the request, first W beat a cycle after AW
 LAUNCH_LAG = 1
@@ -76,6 +77,44 @@ def bursts_of(params, victim, genome):
     return bursts
 
 
+def genome_of(params, case):
+    """The genome of a case file, rebuilt from its bursts when the file does not hold it."""
+    if "genome" in case:
+        return tuple(case["genome"])
+    victim = case["victim"]
+    bursts = case["bursts"]
+    own = [burst for burst in bursts if burst["port"] == victim]
+    offset = own[1]["at"]
+    deltas, types, tails = [0] * 8, [0] * 8, [[] for _ in range(8)]
+    for req in range(8):
+        mine = [burst for burst in bursts if burst["port"] == req]
+        if req == victim or not mine:
+            continue
+        deltas[req] = mine[0]["at"] - offset
+        types[req] = int(mine[0]["write"])
+        for burst in mine[1:]:
+            row = map_line(params.part[req], int(burst["addr"], 0))[1]
+            tails[req].append(2 if row == 4 else int(burst["write"]))
+    return offset, deltas, types, tails, own[2]["at"] - offset, [[] for _ in range(8)]
+
+
+def relabel(genome, old_victim, new_victim):
+    """Move a pattern to another victim, requestor r taking the role of r xor (old xor new).
+
+    The reset partition gives requestor r bank group r mod 4, so the exchange
+    keeps every pair of requestors in a common group or in different groups.
+    """
+    flip = old_victim ^ new_victim
+    offset, deltas, types, tails, victim_gap = genome[:5]
+    late = genome[5] if len(genome) > 5 else [[] for _ in range(8)]
+    order = [req ^ flip for req in range(8)]
+    moved = [[None] * 8 for _ in range(4)]
+    for req in range(8):
+        for index, values in enumerate((deltas, types, tails, late)):
+            moved[index][order[req]] = values[req]
+    return offset, moved[0], moved[1], moved[2], victim_gap, moved[3]
+
+
 def evaluate(params, victim, bursts, write_lag=WRITE_LAG, launch_lag=LAUNCH_LAG):
     model = BfyModel(params, train_en=False)
     model.set_t0(T0)
@@ -88,12 +127,12 @@ def evaluate(params, victim, bursts, write_lag=WRITE_LAG, launch_lag=LAUNCH_LAG)
     return max(latencies, default=0)
 
 
-def mutate(genome, rng):
+def mutate(genome, rng, choices=None):
     offset, deltas, types, tails = genome[:4]
     victim_gap = genome[4] if len(genome) > 4 else SPACING
     late = [[list(burst) for burst in bursts] for bursts in (genome[5] if len(genome) > 5 else [[]] * 8)]
     deltas, types, tails = list(deltas), list(types), [list(tail) for tail in tails]
-    choice = rng.randrange(11)
+    choice = rng.choice(choices) if choices else rng.randrange(11)
     req = rng.randrange(8)
     if choice == 0:
         offset += rng.choice((-2, -1, 1, 2))
@@ -125,7 +164,8 @@ def mutate(genome, rng):
     return offset, deltas, types, tails, victim_gap, late
 
 
-def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_better=None, start=START):
+def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_better=None, start=START,
+           choices=None):
     """Hill climb from START towards the longest closed write of the victim.
 
     The pattern puts the victim's closed write just ahead of a refresh. The
@@ -142,9 +182,9 @@ def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_
     best = evaluate(params, victim, bursts_of(params, victim, best_genome), write_lag)
     log(f"start: victim latency {best} cycles")
     for step in range(iterations):
-        genome = mutate(best_genome, rng)
+        genome = mutate(best_genome, rng, choices)
         if rng.random() < 0.4:
-            genome = mutate(genome, rng)
+            genome = mutate(genome, rng, choices)
         latency = evaluate(params, victim, bursts_of(params, victim, genome), write_lag)
         if latency >= best:
             if latency > best:
@@ -163,6 +203,10 @@ def main():
     parser.add_argument("--iterations", type=int, default=3000)
     parser.add_argument("--write-lag", type=int, default=WRITE_LAG, help="cycles from AW handshake to the first W handshake")
     parser.add_argument("--start", help="case file whose pattern the search starts from")
+    parser.add_argument("--relabel", action="store_true",
+                        help="start from the pattern of --start moved to this victim (reset partition)")
+    parser.add_argument("--late-only", action="store_true",
+                        help="change only the bursts that arrive around the end of the refresh")
     parser.add_argument("--output", help="case file to write, by default the victim's own in dv/tests/cases")
     args = parser.parse_args()
     if args.output is None:
@@ -173,11 +217,15 @@ def main():
     if args.start:
         with open(args.start, encoding="utf-8") as handle:
             previous = json.load(handle)
-        start = tuple(previous["genome"])
+        start = genome_of(param_sets.load(args.set), previous)
+        if args.relabel:
+            start = relabel(start, previous["victim"], args.victim)
         history = previous["generator"] if isinstance(previous["generator"], list) else [previous["generator"]]
     command = (f"dv/model/worst_search.py --set {args.set} --victim {args.victim} --seed {args.seed} "
                f"--iterations {args.iterations} --write-lag {args.write_lag}"
-               + (f" --start {os.path.relpath(os.path.abspath(args.start), os.path.dirname(DV))}" if args.start else ""))
+               + (f" --start {os.path.relpath(os.path.abspath(args.start), os.path.dirname(DV))}" if args.start else "")
+               + (" --relabel" if args.relabel else "")
+               + (" --late-only" if args.late_only else ""))
 
     params = param_sets.load(args.set)
     bound = BoundCalculator(params).table()[args.victim][CLOSED_WRITE]
@@ -199,8 +247,9 @@ def main():
             json.dump(case, handle, indent=1)
             handle.write("\n")
 
+    choices = LATE_CHOICES if args.late_only else None
     best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, on_better=write_case,
-                          start=start)
+                          start=start, choices=choices)
     write_case(best, genome)
     print(f"{args.set}: victim {args.victim} closed write {best} cycles, bound {bound}, ratio {best / bound:.3f}")
     print(f"written {os.path.relpath(args.output, os.getcwd())}")
