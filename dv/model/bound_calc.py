@@ -344,10 +344,11 @@ class BoundCalculator:
         A drain command i (oldest first) enters by the later of 4 (D + 1)
         (its requestor's previous command, or the start of a row hit, is in
         cycle D - 1 at the latest) and its requestor's ACT + tRCD, where the
-        j-th latest ACT before D issued at clock -1 - 4 j at the latest. Drain commands issue in age order
-        with nothing else between them, so each issues at its entry or one
-        gap after the command before it, and the one before the first is a
-        command issued at clock -1 at the latest.
+        j-th latest ACT before D issued at clock -1 - 4 j at the latest.
+        Drain commands issue in age order with nothing else between them, so
+        each issues at its entry or one gap after the command before it, and
+        the one before the first is a command issued at clock -1 at the
+        latest.
         """
         p = self.p
         issue = [-1]
