@@ -10,6 +10,7 @@ MAX_SIZE = 4
 WRAP_LENGTHS = (2, 4, 8, 16)
 NUM_BANK = 16
 LINE_BYTES = 64
+PAGE_BYTES = 4096
 NEVER = -(10**9)
 INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 CLASS_NAMES = ("open read", "closed read", "open write", "closed write")
@@ -132,8 +133,13 @@ class _Burst:
             self.beat_line = [None] * length
             return
 
+        # Wrap an INCR burst's beats inside its 4 KB page, as the port does with a burst that breaks the AXI rule
+        addresses = beat_addresses(addr, length, size, burst)
+        page = addr - addr % PAGE_BYTES
+        addresses = [page + (address - page) % PAGE_BYTES for address in addresses]
+
         index_of = {}
-        for beat, address in enumerate(beat_addresses(addr, length, size, burst)):
+        for beat, address in enumerate(addresses):
             line_addr = address - address % LINE_BYTES
             if line_addr not in index_of:
                 index_of[line_addr] = len(self.lines)

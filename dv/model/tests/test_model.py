@@ -225,3 +225,11 @@ def test_consecutive_writes_enter_two_cycles_after_wr():
     assert [a.entry_cycle for a in accesses] == [146, 150]
     assert accesses[1].start == writes[0].cycle == 153
     assert writes[1].cycle == writes[0].cycle + 2
+
+
+def test_incr_burst_wraps_inside_4kb_page():
+    """An INCR burst of 4 lines from 0xF80 crosses the 4 KB boundary and wraps to 0x000 and 0x040 of its page."""
+    model = fresh()
+    events = {100: [lambda m: m.ar(0, 0xF80, 16, 4, INCR)]}
+    run_until(model, 140, events)
+    assert [access.line_addr for access in model.accesses] == [0xF80, 0xFC0, 0x000, 0x040]
