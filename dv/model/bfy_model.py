@@ -138,6 +138,15 @@ class _Burst:
         page = addr - addr % PAGE_BYTES
         addresses = [page + (address - page) % PAGE_BYTES for address in addresses]
 
+        # Answer a burst whose wrapped beats come back to the line of its first beat like a FIXED burst
+        first_line = addr - addr % LINE_BYTES
+        lines = [address - address % LINE_BYTES for address in addresses]
+        left = next((beat for beat, line in enumerate(lines) if line != first_line), None)
+        if left is not None and first_line in lines[left:]:
+            self.fixed = True
+            self.beat_line = [None] * length
+            return
+
         index_of = {}
         for beat, address in enumerate(addresses):
             line_addr = address - address % LINE_BYTES

@@ -233,3 +233,14 @@ def test_incr_burst_wraps_inside_4kb_page():
     events = {100: [lambda m: m.ar(0, 0xF80, 16, 4, INCR)]}
     run_until(model, 140, events)
     assert [access.line_addr for access in model.accesses] == [0xF80, 0xFC0, 0x000, 0x040]
+
+
+@pytest.mark.parametrize("start, fixed", [(0x000, False), (0x010, True), (0x020, True), (0x030, True), (0x040, False)])
+def test_256_beat_burst_back_to_its_first_line(start, fixed):
+    """256 beats of 16 bytes cover exactly 4 KB, so a start with bit 4 or 5 set wraps back to its first line."""
+    model = fresh()
+    addr = 0x1000 + start
+    run_until(model, 101, {100: [lambda m: m.aw(0, addr, 256, 4, INCR)]})
+    burst = model.ports[0].w_bursts[0]
+    assert burst.fixed == fixed
+    assert len(burst.lines) == (0 if fixed else 64)
