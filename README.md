@@ -89,7 +89,7 @@ are also listed in `dv/known_issues.txt`.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
-| Tightness of the closed-write bound, worst constructed pattern | at least 90% | not measured since write staging was removed (listed); 91.2% (207 of 227 cycles, requestor 0, reset parameter set) before, and 199 of 227 cycles (87.7%) against a working copy of the reference model without the staging rule, with the bound calculator not yet updated | `make test` (`test_closed_write_tightness`) |
+| Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 89.4%, 87.3%, 88.3%, 89.1%, 90.6%, 86.0%, 90.7%, 89.1% (203 of 227 to 246 of 276 cycles, reset parameter set); six requestors below the target (listed) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
 | RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
@@ -105,4 +105,5 @@ features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
 synthesis, the netlist check, the line coverage figure, three surviving
-mutants and the area of the write data path's in-flight line queue.
+mutants, the area of the write data path's in-flight line queue and the
+closed-write bound tightness of six requestors.
