@@ -2,7 +2,7 @@
 
 from collections import deque
 
-from env.address import FIXED, WRAP, beat_addresses, map_line
+from env.address import FIXED, WRAP, beat_addresses, map_line, revisits_first_line
 
 NUM_REQ = 8
 RESERVED_BURST = 3
@@ -10,7 +10,6 @@ MAX_SIZE = 4
 WRAP_LENGTHS = (2, 4, 8, 16)
 NUM_BANK = 16
 LINE_BYTES = 64
-PAGE_BYTES = 4096
 NEVER = -(10**9)
 INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 CLASS_NAMES = ("open read", "closed read", "open write", "closed write")
@@ -127,28 +126,14 @@ class _Burst:
         self.beat_line = []
         self.lines = []
         unsupported = burst == RESERVED_BURST or size > MAX_SIZE or (burst == WRAP and length not in WRAP_LENGTHS)
-        self.fixed = burst == FIXED or unsupported
+        self.fixed = burst == FIXED or unsupported or revisits_first_line(addr, length, size, burst)
         self.beats_seen = 0
         if self.fixed:
             self.beat_line = [None] * length
             return
 
-        # Wrap an INCR burst's beats inside its 4 KB page, as the port does with a burst that breaks the AXI rule
-        addresses = beat_addresses(addr, length, size, burst)
-        page = addr - addr % PAGE_BYTES
-        addresses = [page + (address - page) % PAGE_BYTES for address in addresses]
-
-        # Answer a burst whose wrapped beats come back to the line of its first beat like a FIXED burst
-        first_line = addr - addr % LINE_BYTES
-        lines = [address - address % LINE_BYTES for address in addresses]
-        left = next((beat for beat, line in enumerate(lines) if line != first_line), None)
-        if left is not None and first_line in lines[left:]:
-            self.fixed = True
-            self.beat_line = [None] * length
-            return
-
         index_of = {}
-        for beat, address in enumerate(addresses):
+        for beat, address in enumerate(beat_addresses(addr, length, size, burst)):
             line_addr = address - address % LINE_BYTES
             if line_addr not in index_of:
                 index_of[line_addr] = len(self.lines)
