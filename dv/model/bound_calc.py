@@ -1,6 +1,7 @@
 """Butterfly-DMC worst-case latency bound calculator."""
 
 import itertools
+import sys
 
 NUM_REQ = 8
 NUM_CLASS = 4
@@ -11,8 +12,8 @@ ACT_TO_ACT_MIN = 13
 # PREA is on DFI no earlier than two cycles after the due cycle and after the last drained RD or WR
 PREA_DELAY = 2
 
-# A write line is staged the cycle after the previous write's WR, and its WR enters two cycles after staging
-WR_STAGE_ENTRY = 12
+# Latest FIFO entry of a drained RD or WR from clock 4 D, two cycles after a command in cycle D - 1
+DRAIN_ENTRY = 4
 
 # The victim's previous ACT, relative to clock 4 S: its RD or WR issued by clock 3 and entered no earlier than
 # two cycles after the ACT's cycle, so the ACT was at clock -2 at the latest (tRCD would give 3 - tRCD, which
@@ -71,8 +72,6 @@ class BoundCalculator:
     * at most one ACT, one RD or WR and one PRE issue per cycle, a candidate
       that finds its phase taken by an older candidate moves to a later phase,
       and a second PRE waits for the next cycle;
-    * write staging: a WR enters no earlier than two cycles after its data is
-      staged, which is the cycle after the requestor's previous WR;
     * refresh: at most one refresh falls into a bound; its drain, PREA (two
       cycles after the due cycle and after the last drained RD or WR at the
       earliest), tRP, REF and tRFC are counted. The refresh can fall due
@@ -140,12 +139,21 @@ class BoundCalculator:
         entry - 1 with the worst type (history). Every older ACT or PRE can
         take the victim chain's phase once, one clock each (interferers minus
         the older column commands). The worst split is searched.
+
+        When every requestor that can hold an older column command holds one,
+        the history command is not one of theirs unless its requestor's next
+        command entered by clock entry, which needs the history in cycle
+        entry div 4 - 2 at the latest (FIFO entry is two cycles after the
+        previous command).
         """
         worst = 0
         for count in range(older + 1):
             collisions = interferers - count
+            last_before = entry - 1
+            if count == older:
+                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
             if history:
-                issue = entry - 1 + self.chain(count + 1, last) + collisions
+                issue = max(entry, last_before + self.chain(count + 1, last)) + collisions
             elif count == 0:
                 issue = entry + collisions
             else:
@@ -297,15 +305,10 @@ class BoundCalculator:
     # one class at a time
 
     def open_bound(self, req, write, terms=None):
-        """Row hit: the RD enters at 4 (S + 2) and waits for the column chain, then data.
-
-        A WR enters at 4 (S + 3) at the latest: its data is staged in the cycle
-        after the requestor's previous WR (at cycle S at the latest) and the WR
-        enters two cycles after staging.
-        """
+        """Row hit: the RD or WR enters at 4 (S + 2) and waits for the column chain, then data."""
         kind = "W" if write else "R"
         interferers = len(self.active) - 1
-        entry = WR_STAGE_ENTRY if write else self.front()
+        entry = self.front()
         issue = self.column_wait(entry, interferers, interferers, kind)
         done = issue + self.data_delay(write)
         if terms is not None:
@@ -338,18 +341,19 @@ class BoundCalculator:
     def drain_issue(self, kinds, count):
         """Issue clocks of a history command and count drain commands of the given types, from clock 4 D.
 
-        A drain command i (oldest first) enters by the later of 4 (D + 2) (a
-        WR whose data is staged after its requestor's previous WR) and its
-        requestor's ACT + tRCD, where the j-th latest ACT before D issued
-        at clock -1 - 4 j at the latest. Drain commands issue in age order
-        with nothing else between them, so each issues at its entry or one
-        gap after the command before it, and the one before the first is a
-        command issued at clock -1 at the latest.
+        A drain command i (oldest first) enters by the later of 4 (D + 1)
+        (its requestor's previous command, or the start of a row hit, is in
+        cycle D - 1 at the latest) and its requestor's ACT + tRCD, where the
+        j-th latest ACT before D issued at clock -1 - 4 j at the latest.
+        Drain commands issue in age order with nothing else between them, so
+        each issues at its entry or one gap after the command before it, and
+        the one before the first is a command issued at clock -1 at the
+        latest.
         """
         p = self.p
         issue = [-1]
         for index, (before, kind) in enumerate(zip(kinds, kinds[1:])):
-            entry = max(8, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
+            entry = max(DRAIN_ENTRY, p.tRCD - 1 - T_RRD_S_MIN * (count - 1 - index))
             issue.append(max(entry, issue[-1] + self.gap(before, kind)))
         return issue
 
@@ -447,6 +451,21 @@ class BoundCalculator:
             terms["refresh_before_pre_cyc"] = prea_replaces_pre
         return max(plain, with_refresh, prea_replaces_pre)
 
+    def refresh_pending_cycles(self):
+        """Longest time from a due cycle to the end of its refresh's pending time, in cycles."""
+        return -(-self.refresh_block(len(self.active) - 1) // 4)
+
+    def largest_bound(self):
+        """Largest bound for which every access meets at most one refresh.
+
+        Refreshes fall due at least tREFI div 4 cycles apart, and a refresh
+        delays only accesses that start before its pending time ends, at most
+        refresh_pending_cycles() - 1 cycles after its due cycle. An access
+        that finishes within a bound of tREFI div 4 - refresh_pending_cycles()
+        cycles is therefore done before the next refresh falls due.
+        """
+        return self.p.tREFI // 4 - self.refresh_pending_cycles()
+
     def bound(self, req, klass, terms=None):
         if req not in self.active:
             return BOUND_MAX
@@ -455,6 +474,12 @@ class BoundCalculator:
             value = self.open_bound(req, write, terms)
         else:
             value = self.closed_bound(req, write, terms)
+        limit = self.largest_bound()
+        if value > limit:
+            raise BoundRangeError(
+                f"BOUND[{req}][{klass}] would be {value} cycles, above the largest supported bound {limit} "
+                f"(tREFI div 4 = {self.p.tREFI // 4} minus {self.refresh_pending_cycles()} cycles of refresh), "
+                f"so an access could meet two refreshes")
         return min(value, BOUND_MAX)
 
     def table(self):
@@ -462,9 +487,16 @@ class BoundCalculator:
         return [[self.bound(req, klass) for klass in range(NUM_CLASS)] for req in range(NUM_REQ)]
 
     def valid(self):
-        """Every bound covers at most one refresh only while it is below tREFI / 4 cycles."""
-        limit = self.p.tREFI // 4
-        return all(value < limit for row in self.table() for value in row if value != BOUND_MAX)
+        """True when every bound is within largest_bound()."""
+        try:
+            self.table()
+        except BoundRangeError:
+            return False
+        return True
+
+
+class BoundRangeError(ValueError):
+    """A bound of the parameter set is above the largest one the analysis supports."""
 
 
 def bounds(params, part=None):
@@ -474,7 +506,6 @@ def bounds(params, part=None):
 def main():
     import argparse
     import os
-    import sys
 
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     from env import params as param_sets
@@ -482,15 +513,21 @@ def main():
     parser = argparse.ArgumentParser(description="Print the BOUND register values of a parameter set")
     parser.add_argument("sets", nargs="*", default=param_sets.ALL_SETS)
     args = parser.parse_args()
+    failed = False
     for name in args.sets:
         params = param_sets.load(name)
         calc = BoundCalculator(params)
-        print(f"{name}: bounds in cycles, classes {', '.join(CLASS_NAMES)}")
-        for req, row in enumerate(calc.table()):
+        try:
+            table = calc.table()
+        except BoundRangeError as error:
+            print(f"{name}: refused, {error}")
+            failed = True
+            continue
+        print(f"{name}: bounds in cycles, classes {', '.join(CLASS_NAMES)}, largest supported {calc.largest_bound()}")
+        for req, row in enumerate(table):
             print(f"  requestor {req}: " + " ".join(f"{value:5d}" for value in row))
-        if not calc.valid():
-            print(f"  {name}: a bound reaches tREFI / 4 cycles, so it may cover two refreshes")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -185,3 +185,62 @@ def test_model_trace_passes_checker_and_bounds(set_name, kind):
     over = [a for a in model.completed if a.latency > bounds[a.req][a.klass]]
     assert not over, f"{len(over)} model latencies over the calculator's bound, first {over[0]}"
     assert model.violations(bounds) == [0] * 8
+
+
+def test_queued_refresh_waits_rfc():
+    """Refresh 2 falls due in cycle 107, while refresh 1 (due 98, PREA at 400, REF at 440) is pending.
+
+    Its PREA is at the first phase-0 clock at or after 4 (107 + 2) = 436 and
+    REF + tRFC = 448, so 448, and its REF follows tRP later at 488.
+    """
+    params = param_sets.load("short_timing").copy(tREFI=36, tRP=40, tRFC=8)
+    model = BfyModel(params, train_en=False)
+    model.set_t0(89)
+    assert [model._due_cycle(number) for number in (1, 2)] == [98, 107]
+    run_until(model, 140)
+
+    maintenance = [(c.clock, c.cmd) for c in model.commands if c.cmd in ("PREA", "REF")]
+    assert maintenance[:4] == [(400, "PREA"), (440, "REF"), (448, "PREA"), (488, "REF")]
+    assert [refresh.due for refresh in model.refreshes[:2]] == [98, 107]
+    assert model.refreshes[1].ref_clock // 4 - model.refreshes[1].due == 15
+
+
+def test_consecutive_writes_enter_two_cycles_after_wr():
+    """Two write lines of one burst to an idle bank: the second WR enters 4 (d + 2) after the first WR's cycle d.
+
+    AW in cycle 140 and W beats 140 to 147: the lines enter their generator in
+    146 and 150. ACT at 4 (146 + 2) = 592, first WR at ACT + tRCD = 613 (cycle
+    153), which is also the second access's start. The second WR enters at
+    4 (153 + 2) = 620 and issues at 613 + tCCD_L = 621, cycle 155.
+    """
+    model = fresh()
+    lines = address(model, 0, 0, 6, 2)
+    events = {140: [lambda m: m.aw(0, lines, 8, 4, INCR)]}
+    for cycle in range(140, 148):
+        events.setdefault(cycle, []).append(lambda m: m.w(0))
+    run_until(model, 200, events)
+    writes = [c for c in model.commands if c.cmd == "WR"]
+    assert [c.clock for c in model.commands] == [592, 613, 621], model.commands
+    accesses = [a for a in model.completed if a.write]
+    assert [a.entry_cycle for a in accesses] == [146, 150]
+    assert accesses[1].start == writes[0].cycle == 153
+    assert writes[1].cycle == writes[0].cycle + 2
+
+
+def test_incr_burst_wraps_inside_4kb_page():
+    """An INCR burst of 4 lines from 0xF80 crosses the 4 KB boundary and wraps to 0x000 and 0x040 of its page."""
+    model = fresh()
+    events = {100: [lambda m: m.ar(0, 0xF80, 16, 4, INCR)]}
+    run_until(model, 140, events)
+    assert [access.line_addr for access in model.accesses] == [0xF80, 0xFC0, 0x000, 0x040]
+
+
+@pytest.mark.parametrize("start, fixed", [(0x000, False), (0x010, True), (0x020, True), (0x030, True), (0x040, False)])
+def test_256_beat_burst_back_to_its_first_line(start, fixed):
+    """256 beats of 16 bytes cover exactly 4 KB, so a start with bit 4 or 5 set wraps back to its first line."""
+    model = fresh()
+    addr = 0x1000 + start
+    run_until(model, 101, {100: [lambda m: m.aw(0, addr, 256, 4, INCR)]})
+    burst = model.ports[0].w_bursts[0]
+    assert burst.fixed == fixed
+    assert len(burst.lines) == (0 if fixed else 64)
