@@ -265,8 +265,8 @@ Results
 -------
 
 The figures below were measured by ``make formal`` with ``FORMAL_JOBS=4``
-on an 8-core machine shared with other jobs (load average 19 to 29). The
-whole run took 343 s, and the simulation build and its four runs 201 s of
+on an 8-core machine shared with other jobs (load average 10 to 16). The
+whole run took 199 s, and the simulation build and its four runs 103 s of
 it. A run with eight jobs on an idle machine, and a run on a 2-core machine,
 were not measured. On two cores the time-outs (600 s for ``progress``, 400 s
 for ``vec_rank`` and ``tim_bank``, 240 s for every other task, 900 s for the
@@ -289,82 +289,82 @@ dc2; pdr``).
      - ``a_inv_*``, ``a_own_enter``, ``a_ord_entry``, ``a_ord_hold``, ``a_ord_quiet``, ``a_led_enter``, ``a_led_column``, ``a_led_row_cmd``
      - k-induction, depth 8
      - proved, assuming the base tasks
-     - 152 s
+     - 89 s
    * - ``progress``
      - ``a_prg_fifo``, ``a_prg_enter``, ``a_prg_refresh``, ``a_prg_due``
      - k-induction, depth 16
      - proved, assuming ``ledger`` and the base tasks
-     - 287 s
+     - 168 s
    * - ``service``
      - ``a_prg_step``, ``a_prg_service``
      - k-induction, depth 4
      - proved, assuming ``progress``, ``ledger`` and the base tasks
-     - 34 s
+     - 20 s
    * - ``prg_entry``
      - ``a_prg_queue``, ``a_prg_entry``
      - k-induction, depth 4
      - proved, assuming ``service``, ``ledger`` and the base tasks
-     - 14 s
+     - 10 s
    * - ``vec_rank``
      - ``a_vec_rank``
      - PDR
      - proved
-     - 89 s
+     - 49 s
    * - ``vec_bank``
      - ``a_vec_bank``, ``a_vec_state``
      - PDR
      - proved
-     - 50 s
+     - 32 s
    * - ``vec_place``
      - ``a_vec_place``
      - PDR
      - proved
-     - 28 s
+     - 22 s
    * - ``tim_rank``
      - ``a_tim_act_rank``, ``a_tim_col_rank``
      - PDR
      - proved, assuming ``vec_rank`` and ``vec_place``
-     - 92 s
+     - 56 s
    * - ``tim_bank``
      - ``a_tim_act_bank``, ``a_tim_col_bank``, ``a_tim_pre``
      - PDR
      - proved, assuming ``ledger`` and ``ord_early``
-     - 168 s
+     - 80 s
    * - ``tim_refresh``
      - ``a_tim_prea``, ``a_tim_ref``, ``a_tim_window``
      - PDR
      - proved
-     - 41 s
+     - 29 s
    * - ``ord_kind``
      - ``a_ord_kind``
      - PDR
      - proved
-     - 33 s
+     - 21 s
    * - ``ord_early``
      - ``a_ord_early``
      - PDR
      - proved
-     - 20 s
+     - 19 s
    * - ``own_slot``
      - ``a_own_one_slot``, ``a_own_from_slot``, ``a_own_single``, ``a_own_withdraw``
      - PDR
      - proved
-     - 35 s
+     - 26 s
    * - ``own_bank``
      - ``a_own_bank``
      - PDR
      - proved, assuming ``ledger`` and ``own_slot``
-     - 44 s
+     - 29 s
    * - ``led_capacity``
      - ``a_led_capacity``
      - PDR
      - proved
-     - 35 s
+     - 19 s
    * - 4 simulation runs
      - every property and environment rule, concurrent form
      - Verilator, 40,000 cycles each
      - passed, longest entry to RD or WR 31 cycles, longest service 18
-     - 201 s
+     - 103 s
 
 What the proofs leave out
 -------------------------
