@@ -8,6 +8,17 @@ RTL_F := rtl/bfy_dmc.f
 SVA_F := rtl/bfy_dmc_sva.f
 SCHED_F := rtl/bfy_sched.f
 LINT_VLT := rtl/lint/bfy_lint.vlt
+COVERAGE_DIR := $(BUILD)/cov
+
+# Build the tests with coverage when test and coverage are asked for in one
+# call, so that make coverage reports their data instead of running them
+# again. Put test before coverage, because make coverage then runs nothing
+# and fails on data that is missing or from other sources.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+TEST_COVERAGE := 1
+endif
+endif
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr clean
 
@@ -44,10 +55,14 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(PYTHON) scripts/run_unit_tests.py
+	$(PYTHON) scripts/run_unit_tests.py $(if $(TEST_COVERAGE),--coverage-dir $(COVERAGE_DIR))
 
 test-top:
+ifdef TEST_COVERAGE
+	$(PYTHON) scripts/coverage.py --runner top --unit-suites --build-dir $(COVERAGE_DIR)
+else
 	$(PYTHON) dv/run_tests.py
+endif
 
 model:
 	bash dv/murphi/run_models.sh
@@ -70,8 +85,8 @@ pnr:
 
 # Line, branch and cover point coverage over the unit and top-level tests
 coverage:
-	$(PYTHON) scripts/coverage.py
+	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) $(if $(TEST_COVERAGE),--from-tests)
 
 # SymbiYosys proofs of the scheduler at proof size, with their simulation run
 formal:
-	bash dv/formal/run_formal.sh
+	FORMAL_JOBS=$$(nproc) bash dv/formal/run_formal.sh

@@ -18,6 +18,11 @@ API
         finish() prints the entries of this runner that matched no test,
         then the summary line "N passed, M failed, K known issues", and
         returns the exit code (1 when anything failed that is not listed).
+    summary_line(passed, failed, known=None) -> the summary line
+    last_summary(text) -> (passed, failed) of the last summary line in a
+        runner's output, None when it printed none. A "runner: " prefix is
+        allowed.
+    cpu_count() -> CPUs this process may run on, as nproc counts them
     read_results(path) -> [(test name, passed)]
         Test cases of a cocotb or pytest results file; a skipped test
         counts as failed. A missing file gives an empty list.
@@ -25,10 +30,12 @@ API
 
 import fnmatch
 import os
+import re
 import xml.etree.ElementTree as ElementTree
 
 KNOWN_ISSUES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_issues.txt")
 KINDS = ("test", "target", "feature")
+SUMMARY = re.compile(r"^(?:[\w-]+: )?(\d+) passed, (\d+) failed\b", re.MULTILINE)
 
 
 class KnownIssuesError(Exception):
@@ -106,8 +113,27 @@ class Tally:
         for pattern, _ in self.issues.runner_tests(self.runner):
             if not any(fnmatch.fnmatchcase(f"{self.runner}.{name}", pattern) for name in self.names):
                 print(f"{self.runner}: known issue {pattern} matched no test of this run", flush=True)
-        print(f"{self.passed} passed, {self.failed} failed, {self.known} known issues", flush=True)
+        print(summary_line(self.passed, self.failed, self.known), flush=True)
         return 1 if self.failed else 0
+
+
+def summary_line(passed, failed, known=None):
+    line = f"{passed} passed, {failed} failed"
+    return line if known is None else f"{line}, {known} known issues"
+
+
+def last_summary(text):
+    found = SUMMARY.findall(text)
+    if not found:
+        return None
+    passed, failed = found[-1]
+    return int(passed), int(failed)
+
+
+def cpu_count():
+    # Count only the CPUs this process may run on, as nproc does, because
+    # os.cpu_count() also counts those that taskset or a cgroup cpuset exclude.
+    return len(os.sched_getaffinity(0))
 
 
 def read_results(path):

@@ -87,9 +87,11 @@ def lock_build_dir(build_dir):
 
 
 def build(build_dir, sources, includes, toplevel):
-    from cocotb_tools.runner import get_runner
+    import cocotb_tools.runner as cocotb_runner
 
-    runner = get_runner("verilator")
+    # Give the C++ build every CPU of nproc, because cocotb's own cap ignores taskset.
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = known_issues.cpu_count()
+    runner = cocotb_runner.get_runner("verilator")
     print(f"building {toplevel} from {len(sources)} files in {os.path.relpath(build_dir, ROOT)}", flush=True)
     runner.build(
         sources=sources,
@@ -264,7 +266,7 @@ def main():
                         help="also run the modules outside CI: " + ", ".join(LONG_MODULES))
     parser.add_argument("-k", "--pattern", default="test_*", help="test module pattern")
     parser.add_argument("--testcase", default=None, help="regular expression selecting tests inside the modules")
-    parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 2, 8))
+    parser.add_argument("-j", "--jobs", type=int, default=known_issues.cpu_count())
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "top"),
                         help="folder for the build and the logs, held by one run at a time")
     parser.add_argument("--file-list", default=os.path.join(ROOT, "rtl", "bfy_dmc.f"))

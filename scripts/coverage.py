@@ -3,8 +3,11 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import importlib.util
+import io
 import itertools
+import json
 import os
 import re
 import subprocess
@@ -14,6 +17,9 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
+
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 DESIGN_LIST = ROOT / "rtl" / "bfy_dmc.f"
@@ -34,13 +40,18 @@ RUNNERS = {
 # Verilator 5 writes these point types under --coverage-line.
 KINDS = {"line": "lines", "branch": "branches"}
 
-SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
+# Sources whose content the coverage data depends on
+TREE_PARTS = ("rtl", "dv", "scripts")
+TREE_SKIP = ("__pycache__", "sim_build", "build")
+TREE_SKIP_SUFFIXES = (".pyc", ".vcd", ".fst", "results.xml")
 
 
 def instrument(build_root, name):
     """Make every cocotb Verilator runner build with coverage and write its data into the build folder."""
     import cocotb_tools.runner as cocotb_runner
 
+    # Cap the C++ build jobs by nproc, because cocotb's own cap ignores taskset.
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = known_issues.cpu_count() if name == "top" else min(4, known_issues.cpu_count())
     plain_get_runner = cocotb_runner.get_runner
     data_dir = build_root / "data" / name
     data_dir.mkdir(parents=True, exist_ok=True)
@@ -64,8 +75,79 @@ def instrument(build_root, name):
     cocotb_runner.get_runner = get_runner
 
 
-def run_runner(name, build_root, jobs):
-    """Child process: one runner, unchanged except for coverage and its build folder."""
+def tree_fingerprint():
+    """Hash of every source file the runners read, to tell data of this checkout from stale data."""
+    digest = hashlib.sha256()
+    for part in TREE_PARTS:
+        for folder, subfolders, names in os.walk(ROOT / part):
+            subfolders[:] = sorted(item for item in subfolders if item not in TREE_SKIP)
+            for name in sorted(names):
+                if name.endswith(TREE_SKIP_SUFFIXES):
+                    continue
+                path = Path(folder) / name
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                digest.update(path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+class Watch(io.TextIOBase):
+    """Pass output through and keep a copy, for the summary and the job count."""
+
+    def __init__(self, stream):
+        self.stream = stream
+        self.text = []
+
+    def write(self, text):
+        self.text.append(text)
+        return self.stream.write(text)
+
+    def flush(self):
+        self.stream.flush()
+
+
+def stamp_path(build_root, name):
+    return build_root / "data" / f"{name}.json"
+
+
+def clear_runner_data(build_root, name):
+    stale = list((build_root / "data" / name).glob("*.dat"))
+    if name == "top":
+        stale += list((build_root / "top").glob("run_*/coverage.dat"))
+    stale.append(stamp_path(build_root, name))
+    for path in stale:
+        path.unlink(missing_ok=True)
+
+
+def run_runner(name, build_root, jobs, unit_suites=False):
+    """Child process: one runner, unchanged except for coverage and its build folder.
+
+    The stamp written at the end records the checkout the data was built
+    from, the runner's summary and, for the top level, its job count.
+    """
+    tree = tree_fingerprint()
+    clear_runner_data(build_root, name)
+    watch = Watch(sys.stdout)
+    sys.stdout = watch
+    try:
+        code = run_runner_module(name, build_root, jobs, unit_suites)
+    finally:
+        sys.stdout = watch.stream
+    text = "".join(watch.text)
+    jobs_run = re.findall(r"running (\d+) jobs", text)
+    stamp = {
+        "runner": name,
+        "tree": tree,
+        "tree_after": tree_fingerprint(),
+        "exit": code,
+        "summary": known_issues.last_summary(text),
+        "jobs": int(jobs_run[-1]) if jobs_run else None,
+    }
+    stamp_path(build_root, name).parent.mkdir(parents=True, exist_ok=True)
+    stamp_path(build_root, name).write_text(json.dumps(stamp, indent=1) + "\n", encoding="utf-8")
+    return code
+
+
+def run_runner_module(name, build_root, jobs, unit_suites):
     script = RUNNERS[name]
     build_dir = build_root / name
     instrument(build_root, name)
@@ -81,7 +163,9 @@ def run_runner(name, build_root, jobs):
     if name == "top":
         # Top-level modules simulate in child processes that keep the
         # default data file, coverage.dat in each module's run folder.
-        sys.argv += ["--no-unit", "--jobs", str(jobs)]
+        sys.argv += ["--jobs", str(jobs)]
+        if not unit_suites:
+            sys.argv.append("--no-unit")
     return module.main()
 
 
@@ -91,10 +175,8 @@ def launch(name, build_root, jobs):
     command = [sys.executable, __file__, "--runner", name, "--build-dir", str(build_root), "--jobs", str(jobs)]
     with open(log, "w", encoding="utf-8") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, check=False)
-    text = log.read_text(encoding="utf-8", errors="replace")
-    counts = [SUMMARY.match(line) for line in text.splitlines()]
-    counts = [match for match in counts if match]
-    summary = f"{counts[-1].group(1)} passed, {counts[-1].group(2)} failed" if counts else "no summary line"
+    counts = known_issues.last_summary(log.read_text(encoding="utf-8", errors="replace"))
+    summary = known_issues.summary_line(*counts) if counts else "no summary line"
     return name, result.returncode, summary, time.time() - start, log
 
 
@@ -107,6 +189,35 @@ def data_files(build_root):
             files += sorted((build_root / "top").glob("run_*/coverage.dat"))
         found[name] = files
     return found
+
+
+def check_data(build_root, found):
+    """Judge each runner's data by its stamp: present, complete and built from this checkout."""
+    tree = tree_fingerprint()
+    outcomes = []
+    for name, files in found.items():
+        path = stamp_path(build_root, name)
+        if not path.exists():
+            outcomes.append((f"data from {name}", False, f"no stamp, the runner did not finish ({len(files)} data files)"))
+            continue
+        try:
+            stamp = json.loads(path.read_text(encoding="utf-8"))
+            problems = []
+            if stamp["tree"] != tree:
+                problems.append("built from other sources than this checkout")
+            if stamp["tree_after"] != stamp["tree"]:
+                problems.append("sources changed while the runner ran")
+            if not stamp["summary"]:
+                problems.append("the runner printed no summary line")
+            if not files:
+                problems.append("no data files")
+            if name == "top" and (stamp["jobs"] is None or len(files) < stamp["jobs"]):
+                problems.append(f"{len(files)} data files for {stamp['jobs'] or 'an unknown number of'} jobs")
+        except (ValueError, KeyError, TypeError) as error:
+            problems = [f"stamp not readable: {error}"]
+        note = "; ".join(problems) if problems else f"{len(files)} data files"
+        outcomes.append((f"data from {name}", not problems, note))
+    return outcomes
 
 
 def parse_points(path):
@@ -264,29 +375,34 @@ def report(merged, outcomes):
             results.append((f"exclusion {path}:{first}-{last}", False, "matches no coverage point"))
     for text in reached_exclusions + problems:
         results.append(("exclusions", False, text))
-    for name, has_data, note in outcomes:
-        results.append((f"data from {name}", has_data, note))
+    results += outcomes
     return results
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "cov")
-    parser.add_argument("--jobs", type=int, default=min(os.cpu_count() or 2, 8))
-    parser.add_argument("--report-only", action="store_true", help="merge and report the data already in the build folder")
-    parser.add_argument("--runner", choices=list(RUNNERS), help=argparse.SUPPRESS)
+    parser.add_argument("--jobs", type=int, default=known_issues.cpu_count())
+    parser.add_argument("--from-tests", action="store_true",
+                        help="report the data that make test left in the build folder, run nothing")
+    parser.add_argument("--runner", choices=list(RUNNERS),
+                        help="run one runner with coverage and stamp its data, as make test does")
+    parser.add_argument("--unit-suites", action="store_true",
+                        help="with --runner top, also run the environment and model pytest suites")
     args = parser.parse_args()
     build_root = args.build_dir.resolve()
 
     if args.runner:
-        return run_runner(args.runner, build_root, args.jobs)
+        return run_runner(args.runner, build_root, args.jobs, args.unit_suites)
 
     # Run every runner at once, the top level first because it takes longest.
     started = time.time()
     build_root.mkdir(parents=True, exist_ok=True)
-    if not args.report_only:
-        for stale in list((build_root / "data").glob("*/*.dat")) + list((build_root / "top").glob("run_*/coverage.dat")):
-            stale.unlink()
+    if args.from_tests:
+        print(f"coverage: reading the data of the test run in {os.path.relpath(build_root, ROOT)}", flush=True)
+    else:
+        for name in RUNNERS:
+            clear_runner_data(build_root, name)
         print(f"coverage: running {len(RUNNERS)} runners with coverage into {os.path.relpath(build_root, ROOT)}", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(RUNNERS)) as pool:
             futures = [pool.submit(launch, name, build_root, args.jobs) for name in RUNNERS]
@@ -296,17 +412,14 @@ def main():
                       f"log {os.path.relpath(log, ROOT)}", flush=True)
 
     found = data_files(build_root)
-    outcomes = [(name, bool(files), f"{len(files)} data files") for name, files in found.items()]
-    top_log = build_root / "top.log"
-    jobs = re.findall(r"running (\d+) jobs", top_log.read_text(encoding="utf-8")) if top_log.exists() else []
-    expected = jobs[-1] if jobs else "an unknown number of"
-    outcomes.append(("top-level jobs", bool(jobs) and int(jobs[-1]) <= len(found["top"]),
-                     f"{len(found['top'])} data files for {expected} jobs"))
+    outcomes = check_data(build_root, found)
     inputs = [str(path) for files in found.values() for path in files]
     merged = build_root / "merged.dat"
     if not inputs:
-        print("coverage: no coverage data was written")
-        print(f"0 passed, {len(RUNNERS)} failed")
+        print("coverage: no coverage data was found")
+        for name, _, note in outcomes:
+            print(f"FAIL {name}: {note}")
+        print(known_issues.summary_line(0, len(RUNNERS)))
         return 1
     print(f"coverage: merging {len(inputs)} data files", flush=True)
     try:
@@ -317,7 +430,7 @@ def main():
         results = report(merged, outcomes)
     except (OSError, subprocess.CalledProcessError, SystemExit) as error:
         print(f"coverage: merging or reading the data failed: {error}")
-        print("0 passed, 1 failed")
+        print(known_issues.summary_line(0, 1))
         return 1
     print("\n== targets")
     for name, passed, note in results:
@@ -325,7 +438,7 @@ def main():
     passed = sum(1 for _, ok, _ in results if ok)
     failed = len(results) - passed
     print(f"coverage: finished in {time.time() - started:.0f} s")
-    print(f"{passed} passed, {failed} failed")
+    print(known_issues.summary_line(passed, failed))
     return 1 if failed else 0
 
 

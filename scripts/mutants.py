@@ -20,6 +20,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
+
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 CONTROLS = ROOT / "dv/mutants/equiv/controls.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
@@ -41,7 +44,6 @@ OPERATORS = [
     ("(!", "("),
     (" ~", " "),
 ]
-SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed")
 CONTROL_WORDS = ("if ", "if(", "case", "==", "!=", "&&", "||", "valid", "ready",
                  "state", "busy", "enter", "issue", "done", "pending", "ok")
 
@@ -210,8 +212,7 @@ def run_one(row: dict, build: Path, jobs: int = 1) -> tuple[str, str]:
     except subprocess.TimeoutExpired:
         return row["id"], "wall-clock time-out (no kill)"
     log.write_text(result.stdout)
-    summary = [line for line in result.stdout.splitlines() if SUMMARY.match(line)]
-    if not summary:
+    if known_issues.last_summary(result.stdout) is None:
         return row["id"], "no test result, build error or crash (no kill)"
     # a runner exits non-zero only on a failure that is not a listed known issue
     return row["id"], "killed" if result.returncode != 0 else "survived"
@@ -228,12 +229,10 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
     if not rows:
         print("mutants: no rows selected")
         return 1
-    sys.path.insert(0, str(ROOT / "dv"))
-    from known_issues import load
-    issues = load()
+    issues = known_issues.load()
     survivors = 0
     known = 0
-    eqy_jobs = max(1, (os.cpu_count() or 2) // jobs)
+    eqy_jobs = max(1, known_issues.cpu_count() // jobs)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for mutant_id, verdict in pool.map(lambda row: run_one(row, build, eqy_jobs), rows):
             if verdict in ("killed", "equivalent"):
@@ -244,7 +243,7 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
             else:
                 print(f"mutants: {mutant_id} {verdict}", flush=True)
                 survivors += 1
-    print(f"mutants: {len(rows) - survivors - known} passed, {survivors} failed, {known} known issues")
+    print("mutants: " + known_issues.summary_line(len(rows) - survivors - known, survivors, known))
     return 1 if survivors else 0
 
 
@@ -259,7 +258,7 @@ def main() -> int:
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
-    run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--jobs", type=int, default=max(1, known_issues.cpu_count() // 2))
     run_cmd.add_argument("--id", action="append", default=[], help="run only this row, repeatable")
     run_cmd.add_argument("--build", type=Path, default=ROOT / "build/mutants",
                          help="folder for the copies, build/mutants by default")

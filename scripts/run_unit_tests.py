@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
 """Run every unit testbench runner and the register header check."""
 
+import argparse
 import os
-import re
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import known_issues  # noqa: E402
+
 RUNNERS = [
     "dv/unit/sched/run_sched_tests.py",
     "dv/unit/arbiter/run_arbiter_tests.py",
@@ -18,41 +21,61 @@ RUNNERS = [
     "dv/unit/apb/run_apb_tests.py",
     "dv/unit/regs_header/run_header_check.py",
 ]
-SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
+
+# Runner names of scripts/coverage.py, for the runners that build RTL
+COVERAGE_NAMES = {
+    "dv/unit/sched/run_sched_tests.py": "sched",
+    "dv/unit/arbiter/run_arbiter_tests.py": "arbiter",
+    "dv/unit/refresh/run_refresh_tests.py": "refresh",
+    "dv/unit/port/run_port_tests.py": "port",
+    "dv/unit/datapath/run_datapath_tests.py": "datapath",
+    "dv/unit/apb/run_apb_tests.py": "apb",
+}
 
 
-def run_runner(runner: str) -> tuple[str, int, str]:
+def run_runner(runner: str, coverage_dir: Path | None) -> tuple[str, int, str]:
     path = ROOT / runner
     if not path.exists():
         return runner, -1, f"== unit: {runner} is missing\n"
-    result = subprocess.run([sys.executable, str(path)], cwd=ROOT, text=True,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    command = [sys.executable, str(path)]
+
+    # Build with coverage through the coverage script, so that make coverage can use the data.
+    if coverage_dir and runner in COVERAGE_NAMES:
+        command = [sys.executable, str(ROOT / "scripts" / "coverage.py"), "--runner", COVERAGE_NAMES[runner],
+                   "--build-dir", str(coverage_dir)]
+    result = subprocess.run(command, cwd=ROOT, text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     return runner, result.returncode, result.stdout
 
 
 def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--coverage-dir", type=Path, default=None,
+                        help="build the RTL runners with coverage and keep their data here for make coverage")
+    args = parser.parse_args()
+    coverage_dir = args.coverage_dir.resolve() if args.coverage_dir else None
+
     passed = 0
     failed = 0
     broken = []
-    jobs = max(1, min(len(RUNNERS), (os.cpu_count() or 2) // 2))
-    print(f"== unit: {len(RUNNERS)} runners, {jobs} at a time", flush=True)
+    jobs = max(1, min(len(RUNNERS), known_issues.cpu_count() // 2))
+    mode = f", with coverage into {os.path.relpath(coverage_dir, ROOT)}" if coverage_dir else ""
+    print(f"== unit: {len(RUNNERS)} runners, {jobs} at a time{mode}", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for runner, returncode, output in pool.map(run_runner, RUNNERS):
+        for runner, returncode, output in pool.map(lambda name: run_runner(name, coverage_dir), RUNNERS):
             print(f"== unit: {runner}", flush=True)
             print(output, end="", flush=True)
-            counts = [SUMMARY.match(line) for line in output.splitlines()]
-            counts = [match for match in counts if match]
-            if not counts:
+            counts = known_issues.last_summary(output)
+            if counts is None:
                 print(f"== unit: {runner} printed no summary line", flush=True)
                 broken.append(runner)
                 continue
-            passed += int(counts[-1].group(1))
-            failed += int(counts[-1].group(2))
+            passed += counts[0]
+            failed += counts[1]
             if returncode != 0:
                 broken.append(runner)
     if broken:
         print("== unit: runners that failed or did not report: " + ", ".join(broken))
-    print(f"unit: {passed} passed, {failed} failed")
+    print("unit: " + known_issues.summary_line(passed, failed))
     return 1 if broken else 0
 
 

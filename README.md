@@ -60,26 +60,41 @@ requestor and class.
 The test command, which CI runs after installing its packages, is
 
 ```
-make lint elab test mutants-ci
+make -k lint elab test coverage formal mutants
 ```
+
+With `-k` every check runs even after an earlier one has failed, and the
+command fails when any of them does.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint/` |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | Unit testbenches and the top-level cocotb suite on Verilator, with the environment's and the model's pytest suites |
-| `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
-| `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
-| `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
-| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
+| `make coverage` | Line and branch coverage and the test plan's cover points, over the unit and top-level testbenches |
+| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks, with their simulation run |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv`, each against its catching test or its eqy proof |
+| `make mutants-ci` | The rows marked for CI only, for a quicker check |
 | `make model` | Murphi models (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and the
-packages in `dv/requirements.txt`. `.ci/run` installs the Python packages and
-checks the tools. `python3 dv/run_tests.py --long` also runs the
-initialization with the power-up waits at their reset values, which takes
-about 263,000 cycles and stays outside CI.
+When `test` and `coverage` are given in one call, `make test` builds the
+RTL testbenches with coverage into `build/cov`, and `make coverage` only
+merges and checks that data. Every runner leaves a stamp with a hash of
+`rtl/`, `dv/` and `scripts/`, and `make coverage` fails when a runner's
+stamp or data is missing, incomplete or from other sources. On its own,
+`make coverage` runs every testbench with coverage first. Put `test` before
+`coverage` on the command line.
+
+Every runner sizes its worker pool from `nproc`, so a run under `taskset`
+or in a container with fewer CPUs uses only those.
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
+Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
+installs the system and Python packages and fails when one of the
+preinstalled tools is missing. `python3 dv/run_tests.py --long` also runs
+the initialization with the power-up waits at their reset values, which
+takes about 263,000 cycles and stays outside CI.
 
 ## Measured results
 
