@@ -76,6 +76,15 @@ annotated sources beside it) and the targets below are checked. The closing
 line is ``N passed, N failed`` over the targets, the cover points and the
 data of every runner, and the make target fails when anything failed.
 
+In ``make test coverage``, as CI runs it, the tests themselves are built
+with coverage into ``build/cov`` and ``make coverage`` only merges and
+checks their data. Each runner writes a stamp with a hash of ``rtl/``,
+``dv/`` and ``scripts/`` when it starts and ends. A runner whose stamp is
+missing, whose sources differ from the checkout or changed during the run,
+which printed no summary line or which left no data (for the top level,
+fewer data files than jobs) fails ``make coverage``, so stale or partial
+data is never reported as a result.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 15 60

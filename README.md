@@ -111,7 +111,7 @@ are also listed in `dv/known_issues.txt`.
 | RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
 | Test plan cover points | all | 85 of 85 | `make coverage` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
-| Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 24 caught by tests, 3 proved equivalent with eqy, 3 surviving (listed) | `make mutants-ci`, `make mutants` |
+| Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 24 caught by tests, 4 proved equivalent with eqy, 2 surviving (listed) | `make mutants` |
 
 ## Known issues
 
@@ -119,5 +119,5 @@ are also listed in `dv/known_issues.txt`.
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
-synthesis, the netlist check, the line coverage figure, three surviving
+synthesis, the netlist check, the line coverage figure, two surviving
 mutants and the area of the write data path's in-flight line queue.
