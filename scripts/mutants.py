@@ -181,12 +181,15 @@ def prove_one(row: dict, work: Path, jobs: int) -> str:
     controls = [control for control in read_table(CONTROLS) if control["proof"] == row["test"]]
     if len(controls) != 1:
         return f"no single control for {row['test']} (no proof)"
-    print(f"mutants: {row['id']} running {row['test']} on its control", flush=True)
-    control = run_eqy(work / "control", row["test"], controls[0], jobs)
+
+    # Run the control and the proof side by side; the proof counts only when the control is refuted.
+    print(f"mutants: {row['id']} running {row['test']} on its control and on the mutant", flush=True)
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        control_run = pool.submit(run_eqy, work / "control", row["test"], controls[0], jobs)
+        proof_run = pool.submit(run_eqy, work / "proof", row["test"], row, jobs)
+        control, status = control_run.result(), proof_run.result()
     if control != "FAIL":
         return f"control gave {control}, expected FAIL (no proof)"
-    print(f"mutants: {row['id']} running {row['test']} on the mutant", flush=True)
-    status = run_eqy(work / "proof", row["test"], row, jobs)
     if status == "PASS":
         return "equivalent"
     return f"proof gave {status} (no proof)"
@@ -232,7 +235,11 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
     issues = known_issues.load()
     survivors = 0
     known = 0
-    eqy_jobs = max(1, known_issues.cpu_count() // jobs)
+
+    # Start the eqy rows first, because each runs two proofs and they take longest.
+    rows.sort(key=lambda row: not row["test"].endswith(".eqy"))
+    eqy_jobs = max(1, known_issues.cpu_count() // 4)
+    print(f"mutants: {len(rows)} rows, {jobs} at a time, eqy with {eqy_jobs} jobs per proof", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for mutant_id, verdict in pool.map(lambda row: run_one(row, build, eqy_jobs), rows):
             if verdict in ("killed", "equivalent"):
@@ -258,7 +265,7 @@ def main() -> int:
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--ci", action="store_true")
     run_cmd.add_argument("--all", action="store_true")
-    run_cmd.add_argument("--jobs", type=int, default=max(1, known_issues.cpu_count() // 2))
+    run_cmd.add_argument("--jobs", type=int, default=known_issues.cpu_count())
     run_cmd.add_argument("--id", action="append", default=[], help="run only this row, repeatable")
     run_cmd.add_argument("--build", type=Path, default=ROOT / "build/mutants",
                          help="folder for the copies, build/mutants by default")

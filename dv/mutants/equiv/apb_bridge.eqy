@@ -12,6 +12,11 @@ read_slang --top bfy_apb_bridge gate/rtl/common/bfy_pkg.sv gate/rtl/common/bfy_s
 prep -top bfy_apb_bridge
 clk2fflogic
 
+# Prove every net with all its bits in one partition, to avoid the start-up
+# cost of one proof per bit.
+[collect bfy_apb_bridge]
+join *
+
 [strategy pdr]
 use sby
 engine abc pdr

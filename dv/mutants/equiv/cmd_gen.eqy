@@ -13,6 +13,11 @@ read_slang --top bfy_cmd_gen -G NUM_BG_P=1 -G BANKS_PER_BG_P=2 gate/rtl/common/b
 prep -top bfy_cmd_gen
 memory_map
 
+# Prove every net with all its bits in one partition, to avoid the start-up
+# cost of one proof per bit.
+[collect bfy_cmd_gen]
+join *
+
 [strategy pdr]
 use sby
 engine abc pdr

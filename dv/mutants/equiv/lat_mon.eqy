@@ -20,6 +20,11 @@ gold-nomatch head_from_start
 gold-nomatch head_pop
 gold-nomatch head_over
 
+# Prove every net with all its bits in one partition, to avoid the start-up
+# cost of one proof per bit.
+[collect bfy_lat_mon]
+join *
+
 [strategy pdr]
 use sby
 engine abc pdr

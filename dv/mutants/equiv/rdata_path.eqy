@@ -10,6 +10,11 @@ read_slang --top bfy_rdata_path gate/rtl/common/bfy_pkg.sv gate/rtl/common/bfy_f
 prep -top bfy_rdata_path
 memory_map
 
+# Prove every net with all its bits in one partition, to avoid the start-up
+# cost of one proof per bit.
+[collect bfy_rdata_path]
+join *
+
 [strategy pdr]
 use sby
 engine abc pdr
