@@ -182,7 +182,7 @@ def prove_one(row: dict, work: Path, jobs: int) -> str:
     if len(controls) != 1:
         return f"no single control for {row['test']} (no proof)"
 
-    # Run the control and the proof side by side; the proof counts only when the control is refuted.
+    # Run the control and the proof side by side. The proof counts only when the control is refuted.
     print(f"mutants: {row['id']} running {row['test']} on its control and on the mutant", flush=True)
     with ThreadPoolExecutor(max_workers=2) as pool:
         control_run = pool.submit(run_eqy, work / "control", row["test"], controls[0], jobs)
