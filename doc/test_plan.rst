@@ -560,9 +560,13 @@ counts every read data clock.
 Results
 -------
 
-The figures below were measured by ``make coverage``. Every unit runner
-and all 66 top-level test jobs passed in that run, and every top-level job
-left its coverage data.
+The figures below were measured by ``make coverage`` before the field
+functions of ``bfy_regs`` and ``mrs_register`` of ``bfy_refresh`` were
+rewritten to return once, and before the write path was changed to read
+lines from the port buffers. No ``make coverage`` run has finished since,
+so they are not the figures of the current RTL. Every unit runner and all
+66 top-level test jobs passed in that run, and every top-level job left its
+coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -620,9 +624,9 @@ and DFI register, ``test_bringup.test_register_reset_values`` and
 ``test_apb.test_reset_values`` read them, and every initialization issues
 all seven MRS. Verilator 5.052 records no hit for a ``case`` arm that ends
 in ``return``, and a minimal example built with it shows the same. The
-arms are not excluded, because they are reachable. Writing the result to a
-variable and returning once, as ``timing_update`` does, would make them
-measurable. Until then the line target is missed.
+arms are not excluded, because they are reachable. The functions now
+write their result to a variable and return once, as ``timing_update``
+does, so the arms are measurable from the next complete run.
 
 Missed branch points. These six are reachable and no test reaches them yet:
 
