@@ -111,7 +111,7 @@ are also listed in `dv/known_issues.txt`.
 | RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
 | Test plan cover points | all | 85 of 85 | `make coverage` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
-| Mutants | every one caught or proved equivalent, at most two waived | 30 rows, 4 of them proved equivalent with eqy; a full run on the current RTL has not finished (listed) | `make mutants` |
+| Mutants | every one caught or proved equivalent, at most two waived | 30 rows before the write path merge: 24 caught by tests, 4 proved equivalent with eqy, 2 surviving (rows 28 and 30, whose new tests came with the merge); not yet rerun on the current RTL | `make mutants` |
 
 ## Known issues
 
