@@ -560,13 +560,12 @@ counts every read data clock.
 Results
 -------
 
-The figures below were measured by ``make coverage`` before the field
-functions of ``bfy_regs`` and ``mrs_register`` of ``bfy_refresh`` were
-rewritten to return once, and before the write path was changed to read
-lines from the port buffers. No ``make coverage`` run has finished since,
-so they are not the figures of the current RTL. Every unit runner and all
-66 top-level test jobs passed in that run, and every top-level job left its
-coverage data.
+The figures below were measured by ``make test coverage``, on the RTL
+after the field functions of ``bfy_regs`` and ``mrs_register`` of
+``bfy_refresh`` were rewritten to return once and before the write path was
+changed to read lines from the port buffers. Every unit runner and all 66
+top-level test jobs passed in that run, and every runner's stamp matched
+the sources.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +578,7 @@ coverage data.
      - 8 of 8
      - 24 of 24
    * - Scheduler (``rtl/sched``)
-     - 163 of 170 (95.9%)
+     - 170 of 170
      - 201 of 204 (98.5%)
    * - AXI port and address mapper (``rtl/port``)
      - 75 of 75
@@ -591,18 +590,17 @@ coverage data.
      - 11 of 11
      - 25 of 28 (89.3%)
    * - APB bridge and register file (``rtl/regs``)
-     - 120 of 161 (74.5%)
+     - 161 of 161
      - 76 of 76
    * - Total
-     - 425 of 473 (89.9%)
+     - 473 of 473 (100.0%)
      - 494 of 500 (98.8%)
 
-All 85 cover points were hit. The line target of 90% is missed by 0.1
-percentage points, and the branch target is met. The run took 16 minutes of
-wall time on 8 cores that other jobs shared (load average 15 to 30), of
-which the top-level build took about 10 minutes. An earlier run under a load
-average of 40 to 58 took 33 minutes. It has not been timed on an unloaded
-machine.
+All 85 cover points were hit, and the line and branch targets are met. On
+8 cores shared with other jobs (load average 24 to 70, with ``make formal``
+and ``make mutants`` running beside it) the unit runners took 42.5 minutes
+and the top level 39.4 minutes, most of it in its C++ build. The report
+itself took 4 s. It has not been timed on an unloaded machine.
 
 The exclusions in ``dv/coverage_exclusions.txt`` remove 8 line points:
 the constant function ``part_reset`` of ``bfy_regs``, which runs only at
@@ -613,20 +611,6 @@ excluded.
 
 Gaps and weaknesses
 -------------------
-
-Missed line points. All 48 missed line points are ``case`` arms whose only
-statement is ``return``, in the functions ``timing_mask``, ``timing_min``,
-``timing_value``, ``dfi_mask``, ``dfi_min`` and ``dfi_value`` of
-``bfy_regs`` (41) and ``mrs_register`` of ``bfy_refresh`` (7). The
-functions run, as the counts of their enclosing blocks show, and the tests
-select every arm: the bring-up of every top-level test writes every timing
-and DFI register, ``test_bringup.test_register_reset_values`` and
-``test_apb.test_reset_values`` read them, and every initialization issues
-all seven MRS. Verilator 5.052 records no hit for a ``case`` arm that ends
-in ``return``, and a minimal example built with it shows the same. The
-arms are not excluded, because they are reachable. The functions now
-write their result to a variable and return once, as ``timing_update``
-does, so the arms are measurable from the next complete run.
 
 Missed branch points. These six are reachable and no test reaches them yet:
 
@@ -645,15 +629,15 @@ Missed branch points. These six are reachable and no test reaches them yet:
      - A ``test_lat_mon`` case with bound 0 and more than 65,535
        violations of one requestor
    * - ``bfy_refresh`` due-to-REF delay saturating at its maximum (line
-       159)
+       161)
      - A ``test_refresh`` case whose drain holds a refresh for more than
        65,535 cycles
    * - ``bfy_refresh`` REF placed in the cycle in which the next refresh
-       falls due with one refresh owed (line 530)
+       falls due with one refresh owed (line 532)
      - A ``test_refresh`` case that places the REF of a held refresh in a
        due cycle
    * - ``bfy_refresh`` a refresh falling due while two are already owed,
-       which the engine does not count (the empty arm at line 535)
+       which the engine does not count (the empty arm at line 537)
      - A ``test_refresh`` case whose drain lasts longer than twice tREFI
 
 Weaknesses found while the cover points were brought up:

@@ -107,9 +107,9 @@ are also listed in `dv/known_issues.txt`.
 | Tightness of the closed-write bound, worst constructed pattern | at least 90% | not measured since write staging was removed (listed); 91.2% (207 of 227 cycles, requestor 0, reset parameter set) before, and 199 of 227 cycles (87.7%) against a working copy of the reference model without the staging rule, with the bound calculator not yet updated | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
-| RTL line coverage | 90% | not measured since the register and MRS functions were rewritten (89.9% before, listed) | `make coverage` |
-| RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
-| Test plan cover points | all | 85 of 85 | `make coverage` |
+| RTL line coverage | 90% | 100.0% (473 of 473 points), RTL before the write path merge | `make test coverage` |
+| RTL branch coverage | 90% | 98.8% (494 of 500 points), same run | `make test coverage` |
+| Test plan cover points | all | 85 of 85, same run | `make test coverage` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
 | Mutants | every one caught or proved equivalent, at most two waived | 30 rows before the write path merge: 24 caught by tests, 4 proved equivalent with eqy, 2 surviving (rows 28 and 30, whose new tests came with the merge); not yet rerun on the current RTL | `make mutants` |
 
@@ -119,5 +119,5 @@ are also listed in `dv/known_issues.txt`.
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
-synthesis, the netlist check, the line coverage figure, the duration of the
-test command and the area of the write data path's in-flight line queue.
+synthesis, the netlist check, the duration of the test command and the area
+of the write data path's in-flight line queue.
