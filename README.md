@@ -60,26 +60,41 @@ requestor and class.
 The test command, which CI runs after installing its packages, is
 
 ```
-make lint elab test mutants-ci
+make -k lint elab test coverage formal mutants
 ```
+
+With `-k` every check runs even after an earlier one has failed, and the
+command fails when any of them does.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint/` |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets, and on a path through `bfy_sched` from an input to an output that meets no flop |
 | `make test` | Unit testbenches and the top-level cocotb suite on Verilator, with the environment's and the model's pytest suites |
-| `make mutants-ci` | The mutant rows marked for CI in `dv/mutants/mutants.tsv`, each against its catching test |
-| `make mutants` | Every mutant row, including the equivalence proofs with eqy (outside CI) |
-| `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
-| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
+| `make coverage` | Line and branch coverage and the test plan's cover points, over the unit and top-level testbenches |
+| `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks, with their simulation run |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv`, each against its catching test or its eqy proof |
+| `make mutants-ci` | The rows marked for CI only, for a quicker check |
 | `make model` | Murphi models (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and the
-packages in `dv/requirements.txt`. `.ci/run` installs the Python packages and
-checks the tools. `python3 dv/run_tests.py --long` also runs the
-initialization with the power-up waits at their reset values, which takes
-about 263,000 cycles and stays outside CI.
+When `test` and `coverage` are given in one call, `make test` builds the
+RTL testbenches with coverage into `build/cov`, and `make coverage` only
+merges and checks that data. Every runner leaves a stamp with a hash of
+`rtl/`, `dv/` and `scripts/`, and `make coverage` fails when a runner's
+stamp or data is missing, incomplete or from other sources. On its own,
+`make coverage` runs every testbench with coverage first. Put `test` before
+`coverage` on the command line.
+
+Every runner sizes its worker pool from `nproc`, so a run under `taskset`
+or in a container with fewer CPUs uses only those.
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
+Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
+installs the system and Python packages and fails when one of the
+preinstalled tools is missing. `python3 dv/run_tests.py --long` also runs
+the initialization with the power-up waits at their reset values, which
+takes about 263,000 cycles and stays outside CI.
 
 ## Measured results
 
@@ -92,11 +107,11 @@ are also listed in `dv/known_issues.txt`.
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 89.4%, 87.3%, 88.3%, 89.1%, 90.6%, 86.0%, 90.7%, 89.1% (203 of 227 to 246 of 276 cycles, reset parameter set); six requestors below the target (listed) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
-| RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
-| RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
-| Test plan cover points | all | 85 of 85 | `make coverage` |
+| RTL line coverage | 90% | 100.0% (473 of 473 points), RTL before the write path merge | `make test coverage` |
+| RTL branch coverage | 90% | 98.8% (494 of 500 points), same run | `make test coverage` |
+| Test plan cover points | all | 85 of 85, same run | `make test coverage` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
-| Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 24 caught by tests, 3 proved equivalent with eqy, 3 surviving (listed) | `make mutants-ci`, `make mutants` |
+| Mutants | every one caught or proved equivalent, at most two waived | 30 rows before the write path merge: 24 caught by tests, 4 proved equivalent with eqy, 2 surviving (rows 28 and 30, whose new tests came with the merge); not yet rerun on the current RTL | `make mutants` |
 
 ## Known issues
 
@@ -104,6 +119,6 @@ are also listed in `dv/known_issues.txt`.
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
-synthesis, the netlist check, the line coverage figure, three surviving
-mutants, the area of the write data path's in-flight line queue and the
-closed-write bound tightness of six requestors.
+synthesis, the netlist check, the duration of the test command, the area of
+the write data path's in-flight line queue and the closed-write bound
+tightness of six requestors.
