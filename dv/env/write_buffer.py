@@ -2,7 +2,7 @@
 
 from collections import deque
 
-from .address import FIXED, LINE_BYTES, WRAP, beat_addresses, map_line, owner_of
+from .address import FIXED, LINE_BYTES, WRAP, beat_addresses, map_line, owner_of, revisits_first_line
 
 BUFFER_LINES = 8
 WRAP_LENGTHS = (2, 4, 8, 16)
@@ -13,6 +13,8 @@ def makes_dram_access(mask, addr, length, size, burst):
     if burst == FIXED or burst not in (1, 2) or size > 4:
         return False
     if burst == WRAP and length not in WRAP_LENGTHS:
+        return False
+    if revisits_first_line(addr, length, size, burst):
         return False
     return map_line(mask, addr - addr % LINE_BYTES) is not None
 

@@ -33,6 +33,8 @@ def test_beat_kinds():
     assert beat_kinds(MASK, line(0), 4, 4, FIXED) == ["none"] * 4
     assert beat_kinds(MASK, line(0), 3, 4, WRAP) == ["none"] * 3
     assert beat_kinds(MASK, 1 << 32, 4, 4, INCR) == ["none"] * 4
+    assert beat_kinds(MASK, line(0) + 16, 256, 4, INCR) == ["none"] * 256
+    assert beat_kinds(MASK, line(0), 256, 4, INCR).count("new") == 64
     assert beat_kinds(MASK, line(1) + 32, 16, 4, WRAP) == ["new", "same", "new"] + ["same"] * 3 + ["new"] + ["same"] * 3 + ["new"] + ["same"] * 5
 
 
