@@ -218,3 +218,84 @@ Not done
   and Icarus from unknown values leaving reset with every control output
   known) has not been written or run.
 * No DRC deck beyond the router's own check was run, and no LVS.
+
+Netlist check
+-------------
+
+``make netlist`` simulates the netlist that ``make synth`` leaves in
+``build/syn/bfy_dmc_top/results/asap7/bfy_dmc_top/base`` (``1_2_yosys.v`` in
+the flow version used here, or ``1_synth.v`` where the flow writes that
+name). The cell models are the ASAP7 RVT files and ``empty.v`` of the
+platform folder under ``FLOW_HOME``, read in place. The target runs outside
+CI and prints each step with its run time. It fails when the netlist or the
+cell models are missing, when a check fails, and when a step does not end
+within its limit (4 hours for each Icarus step, 8 hours for each Verilator
+step).
+
+=========================== ================= ==========================================
+Check                       Simulator         Passes when
+=========================== ================= ==========================================
+Reset from unknown values   Icarus Verilog 13 Every flop starts unknown. ``rst_n`` and
+                                              ``presetn`` are asserted for 8 cycles and
+                                              released for 200 more, with every other
+                                              input idle. In each of the 208 cycles the
+                                              51 control outputs are known, and all but
+                                              ``apb_pready`` and ``apb_pslverr`` hold
+                                              their reset values, because no software
+                                              starts the initialization.
+Smoke test                  Verilator 5.052   ``test_smoke.test_bringup_two_ports``
+                                              passes on the netlist.
+=========================== ================= ==========================================
+
+The 51 control outputs are the ready and valid outputs of the eight AXI
+ports, ``apb_pready``, ``apb_pslverr``, ``irq``, ``dfi_cs_n``,
+``dfi_act_n``, ``dfi_cke``, ``dfi_reset_n``, ``dfi_odt``,
+``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_init_start`` and
+``dfi_train_start``. ``dfi_act_n`` and the address, bank and bank group of a
+phase must also be known whenever that phase's ``dfi_cs_n`` is low. The
+Icarus testbench is generated from the netlist's port list into
+``build/netlist``.
+
+The smoke test brings the controller up on ``ddr4_2933_jedec``, whose
+power-up waits are cut to 734 and 1,834 cycles, writes four lines on each of
+ports 0 and 5 and reads them back, then runs 16 random bursts per port with
+half of them writes. The scoreboards, the DFI timing checker and the DRAM
+model judge it, as in ``make test``, where the same test runs on the RTL.
+It is built with ``--x-assign unique`` and ``--x-initial unique`` and run
+with ``+verilator+rand+reset+2``. The checker modules of ``rtl/sva`` are not
+part of a netlist, so they do not run here.
+
+Both simulations are zero-delay. Verilator ignores the specify blocks of the
+cell models, and Icarus runs without SDF. Icarus also reports that it cannot
+model three ``ifnone`` edge paths of the sequential cells, which are timing
+arcs and do not change the function.
+
+Results
+~~~~~~~
+
+The netlist was synthesized from the RTL before the write path stopped
+copying lines, so it does not contain that change. Its synthesis took 57
+minutes of wall time (32 minutes of CPU) on the shared machine and wrote
+634,725 cells (87,882 um2) before the run stopped on its timing check.
+
+=========================== ============================================ ==================
+Check                       Result                                       Run time
+=========================== ============================================ ==================
+Reset from unknown values   pass: 51 outputs in 208 cycles, 8 in reset   138 s compile,
+                                                                         157 s run
+Smoke test                  not run: the Verilator build was stopped     63 min, stopped
+                            while still converting the netlist (6.6 GB)
+=========================== ============================================ ==================
+
+``make netlist`` therefore failed, after 68 minutes. The Verilator build
+runs with the cocotb flags, which keep every signal public, and it had
+written no C++ when it was stopped, so the smoke test has not yet run on
+any netlist of the full design. It passes on the RTL in ``make test``.
+
+So that the first check is known to be able to fail, the generated
+testbench was also run by hand with ``rst_n`` and ``presetn`` held high.
+It reported unknown ready and valid outputs from the first cycle (10,818
+errors in 208 cycles). Before the ASAP7 netlist existed, both checks also
+passed on a Yosys netlist of the RTL without cell mapping. That run tested
+the target's own steps and is no netlist check. Neither run is part of the
+target.
