@@ -140,6 +140,14 @@ Commands, address map and AXI
        ``test_port.test_error_responses``
      - ``c_r_decerr``, ``c_b_decerr``
      - Scoreboard, DFI timing checker (ownership), port model
+   * - Out of range judged from the burst's start, DECERR ahead of SLVERR
+       (Port stream)
+     - ``test_cover_axi.test_fixed_out_of_range``,
+       ``test_cover_axi.test_forbidden_bursts_out_of_range``,
+       ``test_port.test_error_bursts_out_of_range``
+     - ``c_r_decerr``, ``c_b_decerr``
+     - Scoreboard, the test's own checks from the specification, DFI
+       timing checker (no command), port model
    * - INCR up to 256 beats, WRAP of 2 to 16 beats, narrow and unaligned
        transfers (Bursts and lines)
      - ``test_axi.test_burst_types``, ``test_port.test_incr_traffic``,

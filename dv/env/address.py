@@ -12,16 +12,24 @@ API
     revisits_first_line(addr, length, size, burst) -> True for an INCR burst
         whose wrapped beats leave the first beat's line and come back to it;
         such a burst is answered like a FIXED burst.
+    burst_response(mask, addr, length, size, burst) -> OKAY for a burst that
+        reaches DRAM, DECERR when its start is out of range, else SLVERR for a
+        burst that makes no DRAM access (FIXED, reserved burst type, beats
+        wider than 16 bytes, WRAP of another length than 2, 4, 8 or 16, INCR
+        back to its first line).
     burst_lines(addr, length, size, burst) -> line addresses in first-touch order
-    beat_lanes(beat_addr, size, first) -> byte lanes of a 16-byte data beat
+    beat_lanes(beat_addr, size) -> byte lanes of a 16-byte data beat
 """
 
 LINE_BYTES = 64
 BEAT_BYTES = 16
 PAGE_BYTES = 4096
 ALLOWED_BANK_COUNTS = (0, 1, 2, 4, 8, 16)
+MAX_SIZE = 4
+WRAP_LENGTHS = (2, 4, 8, 16)
 
-FIXED, INCR, WRAP = 0, 1, 2
+FIXED, INCR, WRAP, RESERVED = 0, 1, 2, 3
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 
 
 def owned_banks(mask):
@@ -97,6 +105,18 @@ def revisits_first_line(addr, length, size, burst):
         elif left:
             return True
     return False
+
+
+def burst_response(mask, addr, length, size, burst):
+    if map_line(mask, addr - addr % LINE_BYTES) is None:
+        return DECERR
+    if burst in (FIXED, RESERVED) or size > MAX_SIZE:
+        return SLVERR
+    if burst == WRAP and length not in WRAP_LENGTHS:
+        return SLVERR
+    if revisits_first_line(addr, length, size, burst):
+        return SLVERR
+    return OKAY
 
 
 def burst_lines(addr, length, size, burst):

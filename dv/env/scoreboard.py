@@ -14,9 +14,10 @@ API
     on_aw(cycle, awid, addr, length, size, burst), on_w(cycle, data, strb, last),
     on_b(cycle, bid, resp), on_ar(cycle, arid, addr, length, size, burst),
     on_r(cycle, rid, data, resp, last)
-        length in beats (AxLEN + 1), size as AxSIZE, burst 0 FIXED 1 INCR 2 WRAP.
-        FIXED bursts and INCR bursts that revisit their first line end SLVERR,
-        with zero read data, and write nothing.
+        length in beats (AxLEN + 1), size as AxSIZE, burst 0 FIXED 1 INCR 2 WRAP
+        3 reserved. A burst whose start is out of range ends DECERR, and a
+        burst that makes no DRAM access ends SLVERR (address.burst_response);
+        both have zero read data and write nothing.
     expect_line_error(line_addr)
         The next read of that line may end SLVERR with zero data (a dropped
         DFI burst); it must, once, before the run ends.
@@ -34,11 +35,9 @@ API
 
 from collections import deque
 
-from .address import FIXED, LINE_BYTES, beat_addresses, beat_lanes, burst_lines, map_line, revisits_first_line
+from .address import DECERR, EXOKAY, LINE_BYTES, OKAY, SLVERR, beat_addresses, beat_lanes, burst_response, map_line
 
-OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
-RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
-_SEVERITY = {OKAY: 0, SLVERR: 1, DECERR: 2}
+RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
 
 class PortScoreboard:
@@ -104,20 +103,9 @@ class PortScoreboard:
 
     def _burst(self, ident, addr, length, size, burst):
         beats = beat_addresses(addr, length, size, burst)
-        lines = burst_lines(addr, length, size, burst)
-        in_range = {line: map_line(self.mask, line) is not None for line in lines}
-        revisit = revisits_first_line(addr, length, size, burst)
-        if burst == FIXED:
-            resp = SLVERR
-        elif not all(in_range.values()):
-            resp = DECERR
-        elif revisit:
-            resp = SLVERR
-        else:
-            resp = OKAY
+        resp = burst_response(self.mask, addr, length, size, burst)
         return {"id": ident, "addr": addr, "length": length, "size": size, "burst": burst,
-                "beats": beats, "in_range": in_range, "resp": resp, "index": 0,
-                "no_access": burst == FIXED or revisit}
+                "beats": beats, "resp": resp, "index": 0, "no_access": resp != OKAY}
 
     # write side
 
@@ -140,8 +128,7 @@ class PortScoreboard:
         if bool(last) != (index == record["length"] - 1):
             self._error(cycle, f"W beat {index} of {record['length']} with wlast {last}")
 
-        line = beat - beat % LINE_BYTES
-        if not record["no_access"] and record["in_range"][line]:
+        if not record["no_access"]:
             base = beat - beat % 16
             for lane in beat_lanes(beat, record["size"]):
                 if (strb >> lane) & 1:
@@ -215,15 +202,8 @@ class PortScoreboard:
         if bool(last) != (index == record["length"] - 1):
             self._error(cycle, f"R beat {index} of {record['length']} with rlast {last}")
 
-        if record["burst"] == FIXED:
-            expected = SLVERR
-        elif not record["in_range"][line]:
-            expected = DECERR
-        elif record["no_access"]:
-            expected = SLVERR
-        else:
-            expected = OKAY
-        zero_data = expected == DECERR or record["no_access"]
+        expected = record["resp"]
+        zero_data = record["no_access"]
         if expected == OKAY and resp == SLVERR:
             if line not in record["line_err"] and self.error_lines.get(line):
                 self.error_lines[line] -= 1

@@ -2,12 +2,9 @@
 
 from collections import deque
 
-from env.address import FIXED, WRAP, beat_addresses, map_line, revisits_first_line
+from env.address import OKAY, beat_addresses, burst_response, map_line
 
 NUM_REQ = 8
-RESERVED_BURST = 3
-MAX_SIZE = 4
-WRAP_LENGTHS = (2, 4, 8, 16)
 NUM_BANK = 16
 LINE_BYTES = 64
 NEVER = -(10**9)
@@ -125,8 +122,7 @@ class _Burst:
         self.length = length
         self.beat_line = []
         self.lines = []
-        unsupported = burst == RESERVED_BURST or size > MAX_SIZE or (burst == WRAP and length not in WRAP_LENGTHS)
-        self.fixed = burst == FIXED or unsupported or revisits_first_line(addr, length, size, burst)
+        self.fixed = burst_response(mask, addr, length, size, burst) != OKAY
         self.beats_seen = 0
         if self.fixed:
             self.beat_line = [None] * length

@@ -7,14 +7,14 @@ from cocotb.triggers import Event
 from cocotbext.axi import AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
 
-from env.address import INCR, WRAP
+from env.address import FIXED, INCR, WRAP, capacity
 from tb_common import CommandLog, line_addr, pattern, run_traffic, setup
 
 RESERVED = 3
 BEAT_BYTES = 16
 NO_ACCESS_DELAY = 2
 
-# burst type, AxSIZE, beats; every one must end SLVERR without a DRAM access
+# burst type, AxSIZE, beats; each one ends SLVERR in range and DECERR out of range, without a DRAM access
 FORBIDDEN = [
     ("reserved burst type", RESERVED, 4, 4),
     ("32-byte beats", INCR, 5, 2),
@@ -25,7 +25,7 @@ FORBIDDEN = [
 
 
 class HandshakeLog:
-    """Handshakes of one port, taken over from its scoreboard while forbidden bursts run"""
+    """Handshakes of one port, taken over from its scoreboard"""
 
     def __init__(self, env, port):
         self.monitor = env.monitors[port]
@@ -41,6 +41,29 @@ class HandshakeLog:
 
     def restore(self):
         self.monitor.sink = self.saved
+
+
+class PortBeats:
+    """Handshakes of one port, recorded next to its scoreboard"""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.events = []
+        env.axi_listeners.append(self.feed)
+
+    def feed(self, port, channel, cycle, fields):
+        if port == self.port:
+            self.events.append((channel, cycle, fields))
+
+    def of(self, channel, since=0):
+        return [fields for name, cycle, fields in self.events if name == channel and cycle >= since]
+
+    def timed(self, channel):
+        return [(cycle, fields) for name, cycle, fields in self.events if name == channel]
+
+    def stop(self):
+        self.env.axi_listeners.remove(self.feed)
 
 
 async def raw_read(master, arid, addr, beats, size, burst):
@@ -92,7 +115,7 @@ async def test_forbidden_bursts(dut):
     data = pattern(rng, 64)
     assert (await master.write(addr, data)).resp == AxiResp.OKAY
 
-    handshakes = HandshakeLog(env, port)
+    handshakes = PortBeats(env, port)
     start = 4 * env.cycle
     problems = []
     for name, burst, size, beats in FORBIDDEN:
@@ -103,11 +126,11 @@ async def test_forbidden_bursts(dut):
         response = await raw_write(master, 4, addr, size, burst, pattern(rng, beats * BEAT_BYTES))
         if response.resp != AxiResp.SLVERR:
             problems.append(f"{name}: write answered {response.resp}, expected SLVERR")
-    handshakes.restore()
+    handshakes.stop()
 
     env.log.info("checking every handshake against the specification")
-    r_beats = handshakes.of("r")
-    w_beats = handshakes.of("w")
+    r_beats = handshakes.timed("r")
+    w_beats = handshakes.timed("w")
     expected_beats = sum(beats for _, _, _, beats in FORBIDDEN)
     if len(r_beats) != expected_beats or len(w_beats) != expected_beats:
         problems.append(f"{len(r_beats)} R beats and {len(w_beats)} W beats, expected {expected_beats} of each")
@@ -116,11 +139,11 @@ async def test_forbidden_bursts(dut):
             problems.append(f"cycle {cycle}: R beat rid {rid} rresp {rresp} rdata 0x{rdata:x}, expected rid 3, SLVERR, zero")
     firsts = [sum(beats for _, _, _, beats in FORBIDDEN[:index]) for index in range(len(FORBIDDEN))]
     first_beats = [r_beats[index] for index in firsts if index < len(r_beats)]
-    for (ar_cycle, _), (r_cycle, _) in zip(handshakes.of("ar"), first_beats):
+    for (ar_cycle, _), (r_cycle, _) in zip(handshakes.timed("ar"), first_beats):
         if r_cycle < ar_cycle + NO_ACCESS_DELAY:
             problems.append(f"first R beat in cycle {r_cycle}, earlier than {NO_ACCESS_DELAY} cycles after the AR in {ar_cycle}")
     last_w = [cycle for cycle, fields in w_beats if fields[2]]
-    for w_cycle, (b_cycle, (bid, bresp)) in zip(last_w, handshakes.of("b")):
+    for w_cycle, (b_cycle, (bid, bresp)) in zip(last_w, handshakes.timed("b")):
         if bresp != AxiResp.SLVERR or bid != 4:
             problems.append(f"cycle {b_cycle}: B bid {bid} bresp {bresp}, expected bid 4 and SLVERR")
         if b_cycle < w_cycle + NO_ACCESS_DELAY:
@@ -133,6 +156,69 @@ async def test_forbidden_bursts(dut):
     response = await master.read(addr, 64)
     if response.resp != AxiResp.OKAY or response.data != data:
         problems.append("the line written before the forbidden bursts reads back wrong")
+    assert not problems, "\n".join(problems)
+    await env.final_checks()
+
+
+async def check_out_of_range(env, port, cases):
+    """Write and read every (name, burst type, AxSIZE, beats) case from starts beyond the capacity; return the problems"""
+    master = env.axi[port]
+    rng = random.Random(port)
+    log = CommandLog(env)
+    top = capacity(env.part[port])
+    starts = (top, top + 0x1230, (1 << 33) - 256)
+    handshakes = PortBeats(env, port)
+    start_clock = 4 * env.cycle
+    problems = []
+
+    for addr in starts:
+        for name, burst, size, beats in cases:
+            env.log.info("%s at 0x%x: write and read, expected DECERR", name, addr)
+            response = await raw_write(master, 9, addr, size, burst, pattern(rng, beats * BEAT_BYTES))
+            if response.resp != AxiResp.DECERR:
+                problems.append(f"{name} at 0x{addr:x}: write answered {response.resp}, expected DECERR")
+            response = await raw_read(master, 10, addr, beats, size, burst)
+            if response.resp != AxiResp.DECERR:
+                problems.append(f"{name} at 0x{addr:x}: read answered {response.resp}, expected DECERR")
+    handshakes.stop()
+
+    # Check every handshake of the bursts
+    total = len(starts) * sum(beats for _, _, _, beats in cases)
+    r_beats = handshakes.of("r")
+    b_responses = handshakes.of("b")
+    if len(r_beats) != total or len(handshakes.of("w")) != total or len(b_responses) != len(starts) * len(cases):
+        problems.append(f"{len(r_beats)} R beats, {len(handshakes.of('w'))} W beats and {len(b_responses)} B responses, "
+                        f"expected {total}, {total} and {len(starts) * len(cases)}")
+    bad_r = [fields for fields in r_beats if fields[0] != 10 or fields[1] or fields[2] != AxiResp.DECERR]
+    if bad_r:
+        rid, rdata, rresp, _ = bad_r[0]
+        problems.append(f"{len(bad_r)} R beats not DECERR with zero data, first rid {rid} rresp {rresp} rdata 0x{rdata:x}")
+    bad_b = [fields for fields in b_responses if fields != [9, AxiResp.DECERR]]
+    if bad_b:
+        problems.append(f"B responses {bad_b[:4]}, expected bid 9 and DECERR")
+
+    # Check that no DRAM access was made
+    columns = [(clock, command["cmd"]) for clock, command in log.commands
+               if clock >= start_clock and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
+    if columns:
+        problems.append(f"{len(columns)} DRAM commands during the bursts, expected none, first {columns[:4]}")
+    return problems
+
+
+@cocotb.test()
+async def test_fixed_out_of_range(dut):
+    """A FIXED burst from a start beyond the capacity ends DECERR, which takes precedence over SLVERR."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    problems = await check_out_of_range(env, 2, [("FIXED of 4 beats", FIXED, 4, 4), ("narrow FIXED of 1 beat", FIXED, 0, 1)])
+    assert not problems, "\n".join(problems)
+    await env.final_checks()
+
+
+@cocotb.test()
+async def test_forbidden_bursts_out_of_range(dut):
+    """Reserved burst type, wide beats and WRAP of other lengths from a start beyond the capacity end DECERR."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    problems = await check_out_of_range(env, 3, FORBIDDEN)
     assert not problems, "\n".join(problems)
     await env.final_checks()
 
@@ -173,22 +259,6 @@ async def test_incr_crossing_4k(dut):
         problems.append(f"crossing read answered {crossing.resp} with other data than written")
     assert not problems, "\n".join(problems)
     await env.final_checks()
-
-
-class PortBeats:
-    """Handshakes of one port, recorded next to its scoreboard"""
-
-    def __init__(self, env, port):
-        self.port = port
-        self.events = []
-        env.axi_listeners.append(self.feed)
-
-    def feed(self, port, channel, cycle, fields):
-        if port == self.port:
-            self.events.append((channel, cycle, fields))
-
-    def of(self, channel, since=0):
-        return [fields for name, cycle, fields in self.events if name == channel and cycle >= since]
 
 
 async def check_revisits(env, port, page, cases):
@@ -234,7 +304,7 @@ async def check_revisits(env, port, page, cases):
                if clock >= start_clock and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
     if columns:
         problems.append(f"{len(columns)} DRAM commands during the bursts, expected none, first {columns[:4]}")
-    env.axi_listeners.remove(beats_log.feed)
+    beats_log.stop()
     return problems
 
 

@@ -5,10 +5,19 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 
-from env.address import FIXED, INCR, LINE_BYTES, PAGE_BYTES, WRAP, beat_addresses, burst_lines, revisits_first_line  # noqa: E402
+import pytest  # noqa: E402
+
+from env.address import (  # noqa: E402
+    DECERR, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED, SLVERR, WRAP,
+    beat_addresses, burst_lines, burst_response, revisits_first_line,
+)
 
 SUPPORTED_SIZES = range(5)
 PAGE = 0x7000
+
+# reset partition of requestor 1, two banks, so 1 GB in range
+TWO_BANKS = 0x0030
+TOP = 1 << 30
 
 
 def returns_to_first_line(addr, length, size):
@@ -107,3 +116,46 @@ def test_other_burst_types_do_not_revisit():
     assert lines[0] == lines[-1] != lines[4]
     assert not revisits_first_line(PAGE + 0x10, 16, 4, WRAP)
     assert not revisits_first_line(PAGE + 0x10, 256, 4, FIXED)
+
+
+RESPONSES = [
+    # name, start, beats, AxSIZE, burst type, answer
+    ("INCR inside", PAGE + 0x10, 16, 4, INCR, OKAY),
+    ("INCR across 4 KB", PAGE + 0xFE0, 4, 4, INCR, OKAY),
+    ("INCR of 256 from a line", PAGE, 256, 4, INCR, OKAY),
+    ("INCR back to its first line", PAGE + 0x10, 256, 4, INCR, SLVERR),
+    ("INCR of 254 back to its first line", PAGE + 0x30, 254, 4, INCR, SLVERR),
+    ("WRAP of 2", PAGE + 0x20, 2, 4, WRAP, OKAY),
+    ("WRAP of 16 bytes by 16", PAGE + 0x30, 16, 4, WRAP, OKAY),
+    ("FIXED", PAGE, 4, 4, FIXED, SLVERR),
+    ("FIXED of one beat", PAGE, 1, 0, FIXED, SLVERR),
+    ("reserved type", PAGE, 4, 4, RESERVED, SLVERR),
+    ("32-byte beats", PAGE, 2, 5, INCR, SLVERR),
+    ("128-byte beats", PAGE, 1, 7, INCR, SLVERR),
+    ("WRAP of 32-byte beats", PAGE, 4, 5, WRAP, SLVERR),
+    ("WRAP of 1", PAGE, 1, 4, WRAP, SLVERR),
+    ("WRAP of 3", PAGE, 3, 4, WRAP, SLVERR),
+    ("WRAP of 32", PAGE, 32, 2, WRAP, SLVERR),
+    ("last line in range", TOP - LINE_BYTES, 4, 4, INCR, OKAY),
+    ("INCR out of range", TOP, 4, 4, INCR, DECERR),
+    ("FIXED out of range", TOP + PAGE, 4, 4, FIXED, DECERR),
+    ("reserved type out of range", TOP, 4, 4, RESERVED, DECERR),
+    ("wide beats out of range", 1 << 32, 2, 6, INCR, DECERR),
+    ("WRAP of 3 out of range", TOP + 0x40, 3, 4, WRAP, DECERR),
+    ("INCR back to its first line out of range", TOP + 0x20, 255, 4, INCR, DECERR),
+]
+
+
+@pytest.mark.parametrize("name, addr, length, size, burst, answer", RESPONSES, ids=[case[0] for case in RESPONSES])
+def test_burst_response(name, addr, length, size, burst, answer):
+    assert burst_response(TWO_BANKS, addr, length, size, burst) == answer
+
+
+def test_range_is_judged_from_the_start():
+    # Every burst shape gets DECERR from an out-of-range start and never from an in-range one.
+    for burst in (FIXED, INCR, WRAP, RESERVED):
+        for size in range(8):
+            for length in (1, 2, 3, 4, 16, 32, 255, 256):
+                assert burst_response(TWO_BANKS, TOP + 0x30, length, size, burst) == DECERR
+                assert burst_response(0, 0x30, length, size, burst) == DECERR
+                assert burst_response(TWO_BANKS, TOP - PAGE_BYTES + 0x30, length, size, burst) != DECERR

@@ -6,7 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 
-from env.address import FIXED, INCR, WRAP, beat_addresses, beat_lanes, burst_lines, map_line, revisits_first_line, unmap  # noqa: E402
+from env.address import FIXED, INCR, RESERVED, WRAP, beat_addresses, beat_lanes, burst_lines, map_line, unmap  # noqa: E402
 from env.params import RESET_PART  # noqa: E402
 from env.phy_model import background_line  # noqa: E402
 from env.scoreboard import DECERR, OKAY, SLVERR, PortScoreboard  # noqa: E402
@@ -30,10 +30,21 @@ class IdealSlave:
             line = self.dram[location] = bytearray(background_line(*location))
         return line, address % 64
 
-    def write(self, sb, cycle, ident, addr, length, size, burst, data_bytes):
+    def answer(self, addr, length, size, burst):
+        """Burst answer of the specification, case by case, with the closed form of the page revisit"""
+        if map_line(self.mask, addr - addr % 64) is None:
+            return DECERR
+        if burst in (FIXED, RESERVED) or size > 4:
+            return SLVERR
+        if burst == WRAP and length not in (2, 4, 8, 16):
+            return SLVERR
+        if burst == INCR and size == 4 and length + ((addr >> 4) & 3) >= 257:
+            return SLVERR
+        return OKAY
+
+    def write(self, sb, cycle, ident, addr, length, size, burst, data_bytes, resp_override=None):
         sb.on_aw(cycle, ident, addr, length, size, burst)
-        revisit = revisits_first_line(addr, length, size, burst)
-        resp = OKAY
+        resp = self.answer(addr, length, size, burst)
         for index, beat in enumerate(beat_addresses(addr, length, size, burst)):
             word = 0
             strb = 0
@@ -41,40 +52,25 @@ class IdealSlave:
                 value = data_bytes[(index * 16 + lane) % len(data_bytes)]
                 word |= value << (8 * lane)
                 strb |= 1 << lane
-                target = self._byte(beat - beat % 16 + lane)
-                if burst == FIXED:
-                    resp = SLVERR
-                elif target is None:
-                    resp = max(resp, DECERR)
-                elif revisit:
-                    resp = max(resp, SLVERR)
-                else:
+                if resp == OKAY:
+                    target = self._byte(beat - beat % 16 + lane)
                     target[0][target[1]] = value
             sb.on_w(cycle, word, strb, index == length - 1)
-        sb.on_b(cycle + 1, ident, resp)
+        sb.on_b(cycle + 1, ident, resp if resp_override is None else resp_override)
         return resp
 
     def read(self, sb, cycle, ident, addr, length, size, burst, corrupt=None, resp_override=None):
         sb.on_ar(cycle, ident, addr, length, size, burst)
-        revisit = revisits_first_line(addr, length, size, burst)
+        resp = self.answer(addr, length, size, burst)
         for index, beat in enumerate(beat_addresses(addr, length, size, burst)):
             word = 0
-            resp = OKAY
-            for lane in beat_lanes(beat, size):
-                target = self._byte(beat - beat % 16 + lane)
-                if burst == FIXED:
-                    resp = SLVERR
-                elif target is None:
-                    resp = DECERR
-                elif revisit:
-                    resp = SLVERR
-                else:
+            if resp == OKAY:
+                for lane in beat_lanes(beat, size):
+                    target = self._byte(beat - beat % 16 + lane)
                     word |= target[0][target[1]] << (8 * lane)
             if corrupt is not None and index == corrupt:
                 word ^= 1 << (8 * beat_lanes(beat, size)[0])
-            if resp_override is not None:
-                resp = resp_override
-            sb.on_r(cycle + 2, ident, word, resp, index == length - 1)
+            sb.on_r(cycle + 2, ident, word, resp if resp_override is None else resp_override, index == length - 1)
 
 
 def test_address_map():
@@ -127,6 +123,51 @@ def test_errors_answered_as_specified():
     assert slave.write(sb, 10, 2, 0x100, 4, 4, FIXED, bytes(64)) == SLVERR
     slave.read(sb, 20, 3, 1 << 31, 4, 4, INCR)
     slave.read(sb, 30, 4, 0x100, 2, 4, FIXED)
+    sb.assert_clean()
+
+
+UNSUPPORTED = [
+    (FIXED, 4, 4),
+    (FIXED, 0, 1),
+    (RESERVED, 4, 4),
+    (RESERVED, 2, 3),
+    (INCR, 5, 2),
+    (INCR, 7, 1),
+    (WRAP, 5, 4),
+    (WRAP, 4, 1),
+    (WRAP, 4, 3),
+    (WRAP, 2, 32),
+]
+
+
+def test_unsupported_bursts_answered_as_specified():
+    sb = PortScoreboard(1, MASK, background=background_line)
+    slave = IdealSlave(MASK)
+    inside = 0x5040
+    outside = (1 << 31) + 0x5040
+    before = slave.write(sb, 0, 1, inside, 4, 4, INCR, bytes(range(64)))
+    assert before == OKAY
+    cycle = 10
+    for burst, size, length in UNSUPPORTED:
+        data = bytes(255 - byte for byte in range(256))
+        assert slave.write(sb, cycle, 2, inside, length, size, burst, data) == SLVERR, (burst, size, length)
+        assert slave.write(sb, cycle + 1, 3, outside, length, size, burst, data) == DECERR, (burst, size, length)
+        slave.read(sb, cycle + 2, 4, inside, length, size, burst)
+        slave.read(sb, cycle + 3, 5, outside, length, size, burst)
+        cycle += 10
+    slave.read(sb, cycle, 6, inside, 4, 4, INCR)
+    sb.assert_clean()
+    assert sb.idle()
+    assert sb.counts["reads"] == 2 * len(UNSUPPORTED) + 1
+
+
+def test_no_banks_answers_decerr():
+    sb = PortScoreboard(1, 0, background=background_line)
+    slave = IdealSlave(0)
+    assert slave.write(sb, 0, 1, 0x40, 2, 4, INCR, bytes(32)) == DECERR
+    assert slave.write(sb, 5, 1, 0x40, 2, 4, FIXED, bytes(32)) == DECERR
+    slave.read(sb, 10, 2, 0x40, 2, 4, INCR)
+    slave.read(sb, 20, 2, 0x40, 2, 4, FIXED)
     sb.assert_clean()
 
 
@@ -183,6 +224,26 @@ def test_faulty_responses_are_caught():
     sb = PortScoreboard(1, MASK, background=background_line)
     IdealSlave(MASK).read(sb, 0, 1, (1 << 31) + 0x10, 256, 4, INCR, resp_override=SLVERR)
     cases.append((sb, "rresp SLVERR, expected DECERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 1 << 31, 2, 4, FIXED, resp_override=SLVERR)
+    cases.append((sb, "rresp SLVERR, expected DECERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).write(sb, 0, 1, 1 << 31, 2, 4, FIXED, bytes(32), resp_override=SLVERR)
+    cases.append((sb, "bresp SLVERR, expected DECERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).write(sb, 0, 1, 0x40, 3, 4, WRAP, bytes(48), resp_override=OKAY)
+    cases.append((sb, "bresp OKAY, expected SLVERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 0x40, 2, 5, INCR, resp_override=OKAY)
+    cases.append((sb, "rresp OKAY, expected SLVERR"))
+
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, 0x40, 4, 4, RESERVED, corrupt=1)
+    cases.append((sb, "read byte"))
 
     sb = PortScoreboard(1, MASK, background=background_line)
     sb.on_ar(0, 5, 0, 2, 4, INCR)

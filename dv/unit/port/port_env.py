@@ -318,7 +318,7 @@ class PortEnv:
                 entry.free = cycle + 1
         if s["rresp"] != expected_resp:
             self.fail(f"RRESP {s['rresp']}, expected {expected_resp}")
-        zero_data = expected_resp == model.DECERR or (burst.resp == model.OKAY and expected_resp == model.SLVERR)
+        zero_data = expected_resp != model.OKAY
         if zero_data and s["rdata"] != 0:
             self.fail("error beat with nonzero data")
         if burst.resp == model.OKAY and expected_resp == model.OKAY:

@@ -1,41 +1,14 @@
 """Reference model of one requestor port, written from the interface
 specification, sections "Address mapping" and "AXI behaviour"."""
 
-FIXED = 0
-INCR = 1
-WRAP = 2
-
-OKAY = 0
-SLVERR = 2
-DECERR = 3
+from env.address import DECERR, FIXED, INCR, OKAY, SLVERR, WRAP, beat_addresses, burst_response as shared_response
 
 LINE_BYTES = 64
-PAGE_BYTES = 4096
 BEAT_BYTES = 16
 RBUF_LINES = 8
 WBUF_LINES = 8
 ADDR_BITS = 33
 NUM_BANK = 16
-
-
-def beat_addresses(addr, beats, size, burst):
-    """Byte address of every beat of a burst, AXI4 rules."""
-    nbytes = 1 << size
-    aligned = addr & ~(nbytes - 1)
-    if burst == FIXED:
-        return [addr] * beats
-    if burst == INCR:
-        return [addr] + [aligned + i * nbytes for i in range(1, beats)]
-    container = beats * nbytes
-    lower = (aligned // container) * container
-    result = []
-    current = aligned
-    for _ in range(beats):
-        result.append(current)
-        current += nbytes
-        if current >= lower + container:
-            current = lower
-    return result
 
 
 def burst_lines(addr, beats, size, burst):
@@ -78,30 +51,9 @@ class AddressMap:
 
 
 def burst_response(addr_map, addr, burst, beats=1, size=0):
-    """Response of a whole burst. OKAY bursts reach DRAM.
-
-    Bursts that AXI4 forbids (reserved burst type, beats wider than the bus,
-    WRAP of another length than 2, 4, 8 or 16, an INCR burst that comes back
-    to its first line inside its page) are answered like FIXED."""
-    if not addr_map.in_range(addr):
-        return DECERR
-    if burst == FIXED or burst == 3 or (1 << size) > BEAT_BYTES:
-        return SLVERR
-    if burst == WRAP and beats not in (2, 4, 8, 16):
-        return SLVERR
-    if burst == INCR and page_revisit(addr, beats, size):
-        return SLVERR
-    return OKAY
-
-
-def page_revisit(addr, beats, size):
-    """An INCR burst whose beats, wrapped inside the 4 KB page, come back to
-    the line of its first beat (256 beats of 16 bytes that start off a line
-    boundary)."""
-    nbytes = 1 << size
-    start = (addr & ~(nbytes - 1)) % PAGE_BYTES
-    last = start + (beats - 1) * nbytes
-    return last // LINE_BYTES - start // LINE_BYTES + 1 > PAGE_BYTES // LINE_BYTES
+    """Response of a whole burst, from the shared rule of the top-level
+    environment. OKAY bursts reach DRAM."""
+    return shared_response(addr_map.mask, addr, beats, size, burst)
 
 
 class ReadLine:

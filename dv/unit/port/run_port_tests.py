@@ -55,6 +55,7 @@ TESTS = {
     "test_write_buffer_full_waiting": 24,
     "test_reset_lines_waiting": 25,
     "test_incr_page_revisit": 26,
+    "test_error_bursts_out_of_range": 27,
     "test_window_reopens_on_tie": 31,
     "test_window_reopens_after_write_ready": 32,
     "test_window_reopens_before_write_ready": 33,
@@ -100,7 +101,7 @@ def run_one(runner, name, seed):
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
             results_xml=str(results),
-            extra_env={"PYTHONPATH": str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")},
+            extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv"), os.environ.get("PYTHONPATH", "")])},
         )
     except (RuntimeError, OSError, RecursionError, SystemExit) as error:
         print(f"port: {name} crashed: {error!r}", flush=True)

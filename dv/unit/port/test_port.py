@@ -202,6 +202,28 @@ async def test_forbidden_bursts(dut):
 
 
 @cocotb.test()
+async def test_error_bursts_out_of_range(dut):
+    """FIXED bursts and bursts that AXI4 forbids, from a start beyond the
+    capacity, get DECERR with zero data and make no DRAM access."""
+    cocotb.start_soon(watchdog(dut, 20000, "test_error_bursts_out_of_range"))
+    env = PortEnv(dut, mask=0x0003, seed=27)
+    raw = RawMaster(env)
+    await env.start()
+    rng = random.Random(27)
+    limit = 2 * (512 << 20)
+    shapes = ((4, 4, model.FIXED), (1, 0, model.FIXED), (3, 4, model.WRAP), (4, 5, model.INCR), (2, 0, 3))
+    for addr in (limit + 0x100, (1 << 33) - 256):
+        for beats, size, burst in shapes:
+            await raw.aw(addr, beats, size, burst, axi_id=1)
+            await raw.w([(rng.getrandbits(128), 0xFFFF) for _ in range(beats)])
+            await raw.ar(addr, beats, size, burst, axi_id=2)
+    await finish(env)
+    resps = [burst.resp for burst in env.aw_bursts + env.ar_bursts]
+    assert resps == [model.DECERR] * (4 * len(shapes)), resps
+    assert not env.observed, f"{len(env.observed)} line accesses, expected none"
+
+
+@cocotb.test()
 async def test_write_first_tie(dut):
     """A read line and a write line that become ready in the same cycle:
     the write enters the stream first."""
