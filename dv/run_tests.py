@@ -307,7 +307,9 @@ def main():
         for module in [name for name in modules if name in LONG_MODULES]:
             print(f"not run: {module}, outside CI ({LONG_MODULES[module]}), run it with --long", flush=True)
             modules.remove(module)
-    if not os.path.exists(args.file_list):
+    if not modules:
+        outcomes.append(("select", "fail", f"no test module matches {args.pattern}"))
+    elif not os.path.exists(args.file_list):
         outcomes.append(("build", "fail", f"file list {os.path.relpath(args.file_list, ROOT)} not found"))
     else:
         sources, includes = read_file_list(args.file_list)
