@@ -2,21 +2,14 @@
 
 from collections import deque
 
-from .address import FIXED, LINE_BYTES, WRAP, beat_addresses, map_line, owner_of, revisits_first_line
+from .address import LINE_BYTES, OKAY, beat_addresses, burst_response, owner_of
 
 BUFFER_LINES = 8
-WRAP_LENGTHS = (2, 4, 8, 16)
 
 
 def makes_dram_access(mask, addr, length, size, burst):
     """False for a burst that is answered with an error and takes no buffer line"""
-    if burst == FIXED or burst not in (1, 2) or size > 4:
-        return False
-    if burst == WRAP and length not in WRAP_LENGTHS:
-        return False
-    if revisits_first_line(addr, length, size, burst):
-        return False
-    return map_line(mask, addr - addr % LINE_BYTES) is not None
+    return burst_response(mask, addr, length, size, burst) == OKAY
 
 
 def beat_kinds(mask, addr, length, size, burst):
