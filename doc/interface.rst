@@ -731,8 +731,8 @@ Resets
        with its ready low.
    * - APB transfer while the core is in reset
      - Completes with PSLVERR, reads zero, writes nothing. This also holds
-       for about two ``pclk`` cycles after ``rst_n`` is released, until the
-       release has reached the APB side. A transfer in flight when the core
+       after ``rst_n`` is released, until the release has reached the APB
+       side (three ``clk`` cycles and about two ``pclk`` cycles). A transfer in flight when the core
        reset is asserted ends with PSLVERR, or normally if the core had
        already answered it.
    * - ``presetn`` asserted

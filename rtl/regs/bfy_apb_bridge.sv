@@ -62,6 +62,7 @@ module bfy_apb_bridge
   // the core reset asserts ends the same way.
 
   logic apb_rst_n;
+  logic core_rst_n_q;
   logic pclk_core_rst_n;
 
   // APB transfer state, reset by presetn
@@ -101,9 +102,20 @@ module bfy_apb_bridge
       .rst_n_sync(apb_rst_n)
   );
 
+  // Take the core reset into pclk from a flop of its own. The core reset net
+  // fans out to every core flop and stays unbuffered until placement, and the
+  // extra clk cycle only delays the release seen on the APB side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_rst_n_q <= 1'b0;
+    end else begin
+      core_rst_n_q <= 1'b1;
+    end
+  end
+
   bfy_reset_sync u_core_reset_sync (
       .clk       (pclk),
-      .arst_n    (rst_n),
+      .arst_n    (core_rst_n_q),
       .rst_n_sync(pclk_core_rst_n)
   );
 
