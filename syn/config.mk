@@ -33,6 +33,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Timing repair after clock tree synthesis and global route goes through
+# a hook that raises the resizer's buffer limit, so that the input hold
+# paths can be buffered in full.
+export PRE_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_repair.tcl
+
 # floorplan defaults
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
