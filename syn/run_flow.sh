@@ -69,12 +69,33 @@ print(data[key])
 EOF_PY
 }
 
+# list the combinational paths from input ports to output ports
+feedthrough_unit() {
+  local unit=$1
+  local summary="$BUILD_DIR/$unit/reports/asap7/$unit/base/synth_feedthrough_summary.txt"
+  rm -f "$summary"
+  flow "$unit" run RUN_SCRIPT="$SYN_DIR/feedthrough.tcl" \
+    RUN_LOG_NAME_STEM=synth_feedthrough || return 1
+  if [[ ! -s "$summary" ]]; then
+    echo "run_flow: no feed-through summary for $unit" >&2
+    return 1
+  fi
+  cat "$summary"
+}
+
 # synthesize one unit and time it before placement
 synth_unit() {
   local unit=$1
   echo "== synth: $unit"
   flow "$unit" synth || return 1
   time_unit "$unit" synth || return 1
+
+  # Skip the feed-through list for the full design. Its ports are the
+  # controller's own, not unit boundaries, and the search runs once per
+  # input port.
+  if [[ " $PNR_UNITS " == *" $unit "* ]]; then
+    feedthrough_unit "$unit" || return 1
+  fi
   check_summary "$BUILD_DIR/$unit/reports/asap7/$unit/base/synth_timing_summary.txt"
 }
 
@@ -84,6 +105,7 @@ pnr_unit() {
   echo "== pnr: $unit"
   flow "$unit" synth || return 1
   time_unit "$unit" synth || return 1
+  feedthrough_unit "$unit" || return 1
   flow "$unit" finish || return 1
   local drc
   drc=$(route_drc "$BUILD_DIR/$unit/logs/asap7/$unit/base/5_2_route.json") || return 1
@@ -101,6 +123,13 @@ case "$mode" in
       exit 1
     fi
     echo "== synth: $unit met timing before placement"
+    ;;
+  feedthrough)
+    units=${*:-$PNR_UNITS}
+    for unit in $units; do
+      echo "== feedthrough: $unit"
+      feedthrough_unit "$unit"
+    done
     ;;
   place)
     unit=${1:-bfy_sched}
@@ -121,7 +150,7 @@ case "$mode" in
     echo "== pnr: every unit routed with no DRC violation and no negative slack"
     ;;
   *)
-    echo "usage: $0 synth [unit] | place [unit] | pnr [unit ...]" >&2
+    echo "usage: $0 synth [unit] | feedthrough [unit ...] | place [unit] | pnr [unit ...]" >&2
     exit 2
     ;;
 esac
