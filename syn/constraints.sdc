@@ -62,6 +62,33 @@ if { [llength $core_outputs] > 0 } {
   set_output_delay -clock clk -min $output_min_delay $core_outputs
 }
 
+# Bound each feed-through to its share of the cycle. The bound counts from
+# the input delay to the output delay, so the share is what remains inside
+# the unit.
+proc bound_feedthrough { from to bound } {
+  set inputs [get_ports -quiet $from]
+  set outputs [get_ports -quiet $to]
+  if { [llength $inputs] > 0 && [llength $outputs] > 0 } {
+    set_max_delay -from $inputs -to $outputs $bound
+  }
+}
+set split_feedthrough [expr {$clk_period * (2 * $io_max_fraction + 0.20)}]
+set whole_feedthrough [expr {$clk_period * (2 * $io_max_fraction + 0.40)}]
+
+# The port's open state passes through two units without a register, from
+# the scheduler's status flops through bfy_regs and bfy_axi_port to the AXI
+# ready outputs. The two units split the 40% that one feed-through would
+# have between the 30% budgets, so each gets 20%.
+bound_feedthrough {sched_regs_init_done sched_regs_reseq_busy} regs_port_open $split_feedthrough
+bound_feedthrough {regs_port_open regs_port_drain} {s_axi_arready s_axi_awready s_axi_wready} $split_feedthrough
+
+# The data paths decode the issue bus into their idle flags and the write
+# line take in the same cycle. The issue bus leaves the scheduler's issue
+# register and the flags end in flops of bfy_regs and bfy_axi_port, so the
+# sides keep their 30% budgets and the data path keeps the 40% between them.
+bound_feedthrough sched_issue* rdp_regs_idle $whole_feedthrough
+bound_feedthrough sched_issue* {wdp_regs_idle wdp_port_wstage_take*} $whole_feedthrough
+
 # APB boundary delays
 if { [llength $apb_clock_ports] > 0 } {
   set apb_io_max [expr {$pclk_period * $io_max_fraction}]
