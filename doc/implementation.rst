@@ -3,8 +3,8 @@ Butterfly-DMC implementation
 
 Butterfly-DMC is implemented on ASAP7 with the stock OpenROAD flow scripts
 at 366.7 MHz (``clk`` at 2,727 ps). The full design is far above 40,000
-cells, so it is synthesized and timed as a whole and laid out unit by
-unit. Every unit is laid out from one
+cells (one port alone synthesizes to 58,209), so it is synthesized and timed
+as a whole and laid out unit by unit. Every unit is laid out from one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). A unit's own file in ``syn/units/`` sets only its
 parameters and its core utilization.
@@ -34,6 +34,14 @@ folder, ``reports/asap7/<unit>/base`` holds ``synth_timing.rpt`` and
 ``final_timing.rpt``, each with a one-line-per-check summary beside it
 (``synth_timing_summary.txt`` and ``final_timing_summary.txt``).
 
+After the synthesis timing of a unit, both targets also list its
+feed-throughs, which are the paths from an input port to an output port that
+meet no flop. ``synth_feedthrough.rpt`` has one line per bit pair and
+``synth_feedthrough_summary.txt`` one line per pair of ports, with the logic
+depth and the WC delay of the worst bit. ``syn/run_flow.sh feedthrough
+<unit>`` lists them again from an existing synthesis. The list is not made
+for ``bfy_dmc_top``, whose ports are the controller's own.
+
 Flow settings
 -------------
 
@@ -44,6 +52,13 @@ Synthesis runs with ``SYNTH_ARGS = -noabc`` and an empty
 (``CORNER = WC``), and every report covers both ``WC`` and ``BC``
 (``CORNERS = WC BC``). No array goes through the RAM wrapper above the
 4,096-bit macro threshold, so no macro is placed.
+
+The timing repair after clock tree synthesis and after global route may
+insert buffers up to 60% of the instance count instead of the resizer's
+default of 20%. ``syn/hold_repair.tcl`` sets this limit through the flow's
+``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, because the flow has
+no variable for it. The read data path needs it for the hold buffers on its
+512 ``dfi_rddata`` inputs (see Input hold below).
 
 After synthesis, only the clock path groups (register data pins and
 outputs) are timed, together with the bounded crossing paths in a unit that
@@ -82,138 +97,159 @@ so one period of skew against the toggle is safe. The same bound covers the
 core reset reaching the reset synchronizer in the ``pclk`` domain. Hold is
 not checked between the two clocks, because they have no phase relation.
 
+Feed-through bounds
+~~~~~~~~~~~~~~~~~~~
+
+Every feed-through has a ``set_max_delay`` from its input to its output
+port. The bound counts from the input delay to the output delay, so the
+feed-through's own share of the cycle is the bound less the two 30%
+budgets. A bound applies only in a unit that has both ports.
+
+==================================================== ========================= ===== ==========
+From                                                 To                        Share Bound (ps)
+==================================================== ========================= ===== ==========
+``sched_regs_init_done``, ``sched_regs_reseq_busy``  ``regs_port_open``        20%   2,181.6
+``regs_port_open``, ``regs_port_drain``              ``s_axi_arready``,        20%   2,181.6
+                                                     ``s_axi_awready``,
+                                                     ``s_axi_wready``
+``sched_issue``                                      ``rdp_regs_idle``         40%   2,727.0
+``sched_issue``                                      ``wdp_regs_idle``,        40%   2,727.0
+                                                     ``wdp_port_wstage_take``
+==================================================== ========================= ===== ==========
+
+The port's open state runs from the scheduler's status flops through
+``bfy_regs`` and then through ``bfy_axi_port`` to the AXI ready outputs,
+two feed-throughs in series. They split the 40% that a single feed-through
+has between the two 30% budgets. The issue bus leaves the scheduler's issue
+register, and the idle flags and the line take end in flops of ``bfy_regs``
+and ``bfy_axi_port``, so each data path keeps the whole 40%. In the full
+design the bounds do not apply, and these paths are timed end to end.
+
+Input hold
+~~~~~~~~~~
+
+The minimum input delay is referenced to the ideal clock, while after clock
+tree synthesis the capturing flops sit down the propagated tree (82.7 to
+167.2 ps at WC in the routed read data path). An input that goes straight
+into a flop therefore needs hold buffers for about the insertion delay
+less 50 ps. ``bfy_rdata_path`` registers all 512 bits of ``dfi_rddata`` at
+its input, and the clock tree step found 698 endpoints with hold
+violations (worst -143.8 ps). The resizer inserted 3,184 hold buffers
+(3,183 ``BUFx2_ASAP7_75t_R`` and one ``BUFx8_ASAP7_75t_R``), about five per
+input bit, which is 232.2 um2 or 15% of the unit's synthesized area. With
+the default limit it stopped at 2,365 buffers with -76.4 ps left.
+
 Results
 -------
 
-Every figure below was measured on the RTL as it stood in the commit that
-adds ``syn/config.mk``. Later commits changed ``bfy_cmd_gen``,
-``bfy_refresh``, ``bfy_sched``, ``bfy_fifo`` and ``bfy_ram_1r1w``, so the
-figures of every unit that contains them must be measured again. Cells and area are the synthesis figures (``synth_stat.txt``),
-before buffering, clock tree and fill. Slack is in ps, and a failing count
-is the number of endpoints with negative slack. The synthesis figures of a
-unit come from the synthesis step of ``make pnr``, run alone as
-``syn/run_flow.sh synth <unit>``. The layout figures come from
-``make pnr``, run one unit at a time as ``syn/run_flow.sh pnr <unit>``.
+Each table names the RTL it was measured on by the subject of the commit
+that held it. Cells and area are the synthesis figures
+(``synth_stat.txt``), before buffering, clock tree and fill. Slack is in ps.
+No figure below has a failing endpoint. The synthesis figures of a unit
+come from the synthesis step of ``make pnr``, run one unit at a time as
+``syn/run_flow.sh pnr <unit>`` or alone as ``syn/run_flow.sh synth <unit>``.
+The layout figures come from ``make pnr``, run one unit at a time as
+``syn/run_flow.sh pnr <unit>``.
+
+Two commits on the main branch are named:
+
+* *Return once from the register and MRS order functions so that every case
+  arm is a measurable line* (A below)
+* *Merge the registered start event, the queued refresh PREA and the refresh
+  tests* (B below), which changed only ``bfy_sched`` and ``bfy_lat_mon``
+  against A, so the figures of ``bfy_regs``, ``bfy_rdata_path`` and
+  ``bfy_axi_port`` measured on A hold for B.
 
 Synthesis
 ~~~~~~~~~
 
-============================ ======= ======= ======== ======= ======== =======
-Unit                         Cells   Area    WC setup WC hold BC setup BC hold
-                                     (um2)
-============================ ======= ======= ======== ======= ======== =======
-``bfy_sched`` (8 requestors) 44,192  5,325   505.5    52.3    812.8    36.9
-``bfy_axi_port``             n/m     n/m     n/m      n/m     n/m      n/m
-``bfy_wdata_path``           75,016  10,114  638.0    72.3    867.2    33.1
-``bfy_rdata_path``           10,275  1,531   870.6    35.9    984.0    28.3
-``bfy_regs``                 8,129   1,016   1,017.9  59.8    1,056.3  36.9
-``bfy_apb_bridge``           688     110     1,713.3  63.1    1,831.9  30.8
-``bfy_lat_mon``              26,718  3,502   1,144.7  56.9    1,537.6  28.3
-``bfy_dmc_top``              n/m     n/m     n/m      n/m     n/m      n/m
-============================ ======= ======= ======== ======= ======== =======
+============================ === ======= ======= ======== ======= ======== =======
+Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
+                                         (um2)
+============================ === ======= ======= ======== ======= ======== =======
+``bfy_sched`` (8 requestors) B   44,628  5,348   613.4    64.5    1,295.4  35.1
+``bfy_axi_port``             A   58,209  8,301   988.7    54.0    1,041.8  36.5
+``bfy_wdata_path``           n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3
+``bfy_regs``                 A   8,140   1,016   1,015.2  56.0    1,055.1  36.6
+``bfy_apb_bridge``           n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_lat_mon``              n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_dmc_top``              n/m n/m     n/m     n/m      n/m     n/m      n/m
+============================ === ======= ======= ======== ======= ======== =======
 
-The figures marked n/m were not measured. The synthesis of
-``bfy_axi_port`` and ``make synth`` of ``bfy_dmc_top`` were both still in
-Yosys when the run ended, so there is no cell count, area
-or slack for one port or for the full design.
+The figures marked n/m were not measured on A or B. ``bfy_axi_port`` and
+``bfy_regs`` were timed before the feed-through bounds were added. With the
+bounds, the worst feed-through of ``bfy_axi_port`` (``regs_port_open`` to
+``s_axi_arready``, 102.1 ps) has 443.3 ps of slack at WC, which an
+interactive OpenSTA run on the same netlist gave and no target has
+measured.
 
-No unit has a failing endpoint after synthesis at either corner. In every
-unit the worst setup path runs from an input port, so its slack depends on
-the 30% boundary budgets.
+The synthesis of ``bfy_axi_port`` finished in 608 s, of which 556 s were
+spent in the ABC technology mapping (99 s of processor time on a loaded
+machine). Every ``proc`` pass took less than 0.2 s, so no slow construct
+remains in the port. The elapsed times are long because the machine was
+shared, and ``bfy_sched`` took 1,430 s for 42 s of Yosys processor time.
 
 Layout
 ~~~~~~
 
-=================== ======== ===== ======== ======= ======== =======
-Unit                Routed   DRC   WC setup WC hold BC setup BC hold
-=================== ======== ===== ======== ======= ======== =======
-``bfy_apb_bridge``  yes      0     1,655.5  6.0     1,792.8  25.7
-``bfy_regs``        running  n/m   n/m      n/m     n/m      n/m
-``bfy_sched``       running  n/m   n/m      n/m     n/m      n/m
-``bfy_rdata_path``  running  n/m   n/m      n/m     n/m      n/m
-``bfy_axi_port``    no       n/m   n/m      n/m     n/m      n/m
-``bfy_wdata_path``  no       n/m   n/m      n/m     n/m      n/m
-``bfy_lat_mon``     no       n/m   n/m      n/m     n/m      n/m
-=================== ======== ===== ======== ======= ======== =======
+=================== === ====== === ======== ======= ======== ======= ====== =====
+Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
+                                                                            (um2)
+=================== === ====== === ======== ======= ======== ======= ====== =====
+``bfy_rdata_path``  A   yes    0   764.6    40.3    941.6    25.5    14,991 1,897
+``bfy_regs``        A   yes    0   814.7    11.7    1,016.8  15.6    11,202 1,213
+``bfy_apb_bridge``  B   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+``bfy_sched``       B   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+``bfy_lat_mon``     -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+``bfy_axi_port``    -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+``bfy_wdata_path``  -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+=================== === ====== === ======== ======= ======== ======= ====== =====
 
-``bfy_apb_bridge`` passes ``make pnr``: every net is routed, the router
-reports no DRC violation, and no slack is negative at either corner. Its
-worst WC setup path is the core reset reaching the ``pclk`` reset
-synchronizer under the crossing bound.
+Cells and area in this table are the instances of the routed unit, with
+buffers, clock tree, hold buffers and tap cells and without fill.
+``bfy_rdata_path`` and ``bfy_regs`` pass ``make pnr``: every net is routed,
+the router reports no DRC violation, and no slack is negative at either
+corner. ``bfy_rdata_path`` carries the 3,184 hold buffers described under
+Input hold, and ``bfy_regs`` needed 77. ``bfy_regs`` was laid out before
+the feed-through bounds were added.
 
-A unit marked running was still in the flow when the run ended, and a unit
-marked no was not started, so none of them has a layout figure yet. The three
-not started were held back to leave the machine to the scheduler's layout,
-and ``bfy_axi_port`` had not finished synthesis.
+Feed-throughs
+~~~~~~~~~~~~~
 
-Scheduler after placement
-~~~~~~~~~~~~~~~~~~~~~~~~~
+==================== ============================== ========================= ==== ===== ========
+Unit                 From                           To                        Bits Cells WC (ps)
+==================== ============================== ========================= ==== ===== ========
+``bfy_regs``         ``sched_regs_reseq_busy``      ``regs_port_open``        1    2     75.6
+``bfy_regs``         ``sched_regs_init_done``       ``regs_port_open``        1    1     62.2
+``bfy_rdata_path``   ``sched_issue``                ``rdp_regs_idle``         20   4     207.4
+``bfy_axi_port``     ``regs_port_open``             ``s_axi_arready``         1    2     102.1
+``bfy_axi_port``     ``regs_port_drain``            ``s_axi_arready``         1    3     100.9
+``bfy_axi_port``     ``regs_port_drain``            ``s_axi_awready``         1    3     85.9
+``bfy_axi_port``     ``regs_port_open``             ``s_axi_awready``         1    2     79.0
+``bfy_axi_port``     ``regs_port_open``             ``s_axi_wready``          1    1     53.6
+``bfy_sched``        none
+==================== ============================== ========================= ==== ===== ========
 
-The placed scheduler was timed with placement parasitics and ideal clocks
-by ``syn/run_flow.sh place bfy_sched``, the placement half of
-``make pnr``. This is the latest figure for the arbiter loop.
-
-=========== ======== ======= ======== =======
-Check       WC setup WC hold BC setup BC hold
-=========== ======== ======= ======== =======
-Worst slack 121.0    83.8    604.9    38.7
-Failing     0        0       0        0
-=========== ======== ======= ======== =======
-
-The worst path (121.0 ps at WC) is a feed-through from ``port_sched_acc``
-to ``sched_mon_start`` in ``bfy_cmd_gen``. The access at the start of the
-queue (``start_acc``) selects its bank's open row (``bank_gen_row``), a
-16-bit compare gives ``start_hit``, and that sets
-``gen_mon_start.acc_class`` with no register in between. The arbiter loop
-itself, from ``u_refresh.ref_gen_due`` through the arbiter's candidate
-selection and placement table to ``u_rank_timer.rank_arb_act_ok``,
-arrives at 2,131 ps and has 557 ps of slack at WC. The worst path into the
-arbiter's slot state (``u_arbiter.occupied_q``) has 302 ps. These two
-figures come from a register-to-register ``report_checks`` on the same
-placed database, which no target runs.
-
-Failing paths
--------------
-
-No path failed at 2,727 ps in any run that finished: not after synthesis in
-the six units that were synthesized, not in the placed scheduler, and not
-in the routed ``bfy_apb_bridge``. Failing paths can still appear in what
-was not measured, which is the routed scheduler, one port, the full
-design and the layouts listed as running or not started.
-
-Findings
---------
-
-* ``bfy_wdata_path`` holds its line queue (``u_queue``, a ``bfy_fifo``)
-  in flops. It is 20 lines of 579 bits (11,580 bits), sized by the field
-  maxima of ``tphy_wrlat`` and ``tphy_wrdata``, and it is most of the
-  unit's 12,588 flops and 75,016 cells. The array does not go through
-  ``bfy_ram_1r1w``, so the 4,096-bit macro threshold is not applied to it.
-* ``bfy_sched`` at 8 requestors (44,192 cells) and ``bfy_wdata_path``
-  (75,016 cells) are each above 40,000 cells, the size past which a block
-  is laid out at reduced sizes or unit by unit. The data paths, register
-  file, bridge and monitor together come to about 121,000 cells after
-  synthesis.
-* The tightest scheduler path (``port_sched_acc`` to ``sched_mon_start``)
-  is combinational through the unit. At the top level it joins logic in
-  ``bfy_axi_port`` before it and ``bfy_lat_mon`` after it, so its real
-  slack is known only from ``make synth`` of the full design, which did
-  not finish.
-* Before placement the reset nets are unbuffered, so the flow's floorplan
-  step reports a recovery slack of -6,598.7 ps on ``rst_n`` (2,783 reset
-  pins in ``bfy_sched``) and its timing repair works on those paths. They
-  are met after placement buffers the reset.
+The list comes from ``syn/feedthrough.tcl`` on the synthesized netlist of
+each unit (the RTL of the synthesis table), with the bit pairs counted, the
+logic depth in cells and the WC delay of the worst bit pair before
+placement. In ``bfy_rdata_path`` the 20 bits are the valid flag and command
+of the four phases of the issue bus. A structural search with Yosys on B
+(the forward cone of every input up to the flops, as ``make elab`` does for
+the scheduler) finds the same pairs in these units, no feed-through in
+``bfy_lat_mon`` and ``bfy_apb_bridge``, and two in ``bfy_wdata_path``, from
+``sched_issue`` to ``wdp_regs_idle`` and to ``wdp_port_wstage_take``. That
+search is not part of a target, and it gives no delay.
 
 Not done
 --------
 
-* ``make synth`` of the full design was started and had not finished.
-* Synthesis of ``bfy_axi_port`` was started and had not finished.
-* Layouts of ``bfy_sched``, ``bfy_regs`` and ``bfy_rdata_path`` were
-  started and had not finished. Layouts of ``bfy_axi_port``,
-  ``bfy_wdata_path`` and ``bfy_lat_mon`` were not started.
-* ``make pnr`` has therefore not passed. Only ``bfy_apb_bridge`` has been
-  through it.
+* ``make synth`` of the full design has not been run on A or B.
+* ``bfy_wdata_path`` and ``bfy_lat_mon`` have not been synthesized on A or
+  B.
+* ``make pnr`` has not passed. Only ``bfy_rdata_path`` and ``bfy_regs`` have
+  been routed on A or B.
 * The check of the synthesized netlist (one top-level test on the netlist,
   and Icarus from unknown values leaving reset with every control output
   known) has not been written or run.

@@ -73,13 +73,22 @@ make lint elab test mutants-ci
 | `make coverage` | Line and branch coverage and the test plan's cover points (outside CI, see known issues) |
 | `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks (outside CI) |
 | `make model` | Murphi models (outside CI) |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design on ASAP7, timed at WC and BC (outside CI) |
+| `make pnr` | OpenROAD flow layout of every unit on ASAP7, one unit at a time (outside CI) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and the
 packages in `dv/requirements.txt`. `.ci/run` installs the Python packages and
 checks the tools. `python3 dv/run_tests.py --long` also runs the
 initialization with the power-up waits at their reset values, which takes
 about 263,000 cycles and stays outside CI.
+
+The design is laid out unit by unit. The full design is far above 40,000
+cells (one AXI port alone synthesizes to 58,209), which is past the size
+that the flow can place and route in one piece within the memory and time
+of a build machine. `make synth` therefore synthesizes and times the full
+design as a whole, and `make pnr` takes each unit through layout on its own
+with the same configuration and constraints. `doc/implementation.rst`
+describes the flow and its results.
 
 ## Measured results
 
@@ -91,7 +100,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern | at least 90% | 91.2% (207 of 227 cycles, requestor 0, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design and one port not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | read data path and register file routed with no negative slack at WC and BC (+764.6 and +814.7 ps WC setup); scheduler +613.4 ps and one port +988.7 ps after synthesis; full design not measured | `syn/run_flow.sh pnr` and `synth` (parts of `make pnr`) |
 | RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
 | RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
 | Test plan cover points | all | 85 of 85 | `make coverage` |
@@ -103,6 +112,6 @@ are also listed in `dv/known_issues.txt`.
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
-(`make pnr` has routed only the APB bridge), the full-design
+(`make pnr` has routed two of seven units on today's RTL), the full-design
 synthesis, the netlist check, the line coverage figure, three surviving
 mutants and the area of the write data path's in-flight line queue.
