@@ -83,11 +83,11 @@ initialization with the power-up waits at their reset values, which takes
 about 263,000 cycles and stays outside CI.
 
 The design is laid out unit by unit. The full design is far above 40,000
-cells (one AXI port alone synthesizes to 58,209), which is past the size
-that the flow can place and route in one piece within the memory and time
-of a build machine. `make synth` therefore synthesizes and times the full
-design as a whole, and `make pnr` takes each unit through layout on its own
-with the same configuration and constraints. `doc/implementation.rst`
+cells (one AXI port alone synthesizes to about 60,000), which is past the
+size that the flow can place and route in one piece within the memory and
+time of a build machine. `make synth` therefore synthesizes and times the
+full design as a whole, and `make pnr` takes each unit through layout on its
+own with the same configuration and constraints. `doc/implementation.rst`
 describes the flow and its results.
 
 ## Measured results
@@ -98,9 +98,9 @@ are also listed in `dv/known_issues.txt`.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
-| Tightness of the closed-write bound, worst constructed pattern | at least 90% | 91.2% (207 of 227 cycles, requestor 0, reset parameter set) | `make test` (`test_closed_write_tightness`) |
+| Tightness of the closed-write bound, worst constructed pattern | at least 90% | not measured since write staging was removed (listed); 91.2% (207 of 227 cycles, requestor 0, reset parameter set) before, and 199 of 227 cycles (87.7%) against a working copy of the reference model without the staging rule, with the bound calculator not yet updated | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | read data path and register file routed with no negative slack at WC and BC (+764.6 and +814.7 ps WC setup); scheduler +613.4 ps and one port +988.7 ps after synthesis; full design not measured | `syn/run_flow.sh pnr` and `synth` (parts of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | read data path and register file routed with no negative slack at WC and BC (+764.6 and +814.7 ps WC setup); full design not measured | `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
 | RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
 | Test plan cover points | all | 85 of 85 | `make coverage` |
