@@ -82,12 +82,15 @@ set whole_feedthrough [expr {$clk_period * (2 * $io_max_fraction + 0.40)}]
 bound_feedthrough {sched_regs_init_done sched_regs_reseq_busy} regs_port_open $split_feedthrough
 bound_feedthrough {regs_port_open regs_port_drain} {s_axi_arready s_axi_awready s_axi_wready} $split_feedthrough
 
-# The data paths decode the issue bus into their idle flags and the write
-# line take in the same cycle. The issue bus leaves the scheduler's issue
-# register and the flags end in flops of bfy_regs and bfy_axi_port, so the
-# sides keep their 30% budgets and the data path keeps the 40% between them.
+# The data paths decode the issue bus into their idle flags in the same
+# cycle, and the write path requests a port's buffer line in the cycle of
+# the WR when the DFI write delays are at their smallest. The issue bus and
+# the DFI timing fields leave flops, and the flags and the line request end
+# in flops of bfy_regs and the port's buffer read register, so the sides
+# keep their 30% budgets and the data path keeps the 40% between them.
 bound_feedthrough sched_issue* rdp_regs_idle $whole_feedthrough
-bound_feedthrough sched_issue* {wdp_regs_idle wdp_port_wstage_take*} $whole_feedthrough
+bound_feedthrough sched_issue* wdp_regs_idle $whole_feedthrough
+bound_feedthrough {sched_issue* cfg_dfi_timing*} {wdp_port_line_read* wdp_port_line_idx*} $whole_feedthrough
 
 # APB boundary delays
 if { [llength $apb_clock_ports] > 0 } {
