@@ -129,10 +129,11 @@ Input hold
 ~~~~~~~~~~
 
 The minimum input delay is referenced to the ideal clock, while after clock
-tree synthesis the capturing flops sit down the propagated tree (82.7 to
-167.2 ps at WC in the routed read data path). An input that goes straight
-into a flop therefore needs hold buffers for about the insertion delay
-less 50 ps. ``bfy_rdata_path`` registers all 512 bits of ``dfi_rddata`` at
+tree synthesis the capturing flops sit down the propagated tree. In the
+routed read data path the insertion delay is 146.7 to 167.2 ps at WC and
+82.7 to 96.5 ps at BC. An input that goes straight into a flop therefore
+needs hold buffers for about the insertion delay less 50 ps, and the WC
+corner needs the most. ``bfy_rdata_path`` registers all 512 bits of ``dfi_rddata`` at
 its input, and the clock tree step found 698 endpoints with hold
 violations (worst -143.8 ps). The resizer inserted 3,184 hold buffers
 (3,183 ``BUFx2_ASAP7_75t_R`` and one ``BUFx8_ASAP7_75t_R``), about five per
@@ -142,23 +143,35 @@ the default limit it stopped at 2,365 buffers with -76.4 ps left.
 Results
 -------
 
-Each table names the RTL it was measured on by the subject of the commit
-that held it. Cells and area are the synthesis figures
-(``synth_stat.txt``), before buffering, clock tree and fill. Slack is in ps.
-No figure below has a failing endpoint. The synthesis figures of a unit
-come from the synthesis step of ``make pnr``, run one unit at a time as
-``syn/run_flow.sh pnr <unit>`` or alone as ``syn/run_flow.sh synth <unit>``.
-The layout figures come from ``make pnr``, run one unit at a time as
-``syn/run_flow.sh pnr <unit>``.
+Each figure names the RTL it was measured on by the subject of a commit on
+the main branch. Cells and area in the synthesis table are the synthesis
+figures (``synth_stat.txt``), before buffering, clock tree and fill. Slack
+is in ps, and no figure below has a failing endpoint. The synthesis figures
+of a unit come from the synthesis step of ``make pnr``, run one unit at a
+time as ``syn/run_flow.sh pnr <unit>`` or alone as ``syn/run_flow.sh synth
+<unit>``. The layout figures come from ``make pnr``, run one unit at a time
+as ``syn/run_flow.sh pnr <unit>``. The full design's figures come from
+``make synth``.
 
-Two commits on the main branch are named:
+The RTL is named by these commits:
 
-* *Return once from the register and MRS order functions so that every case
-  arm is a measurable line* (A below)
-* *Merge the registered start event, the queued refresh PREA and the refresh
-  tests* (B below), which changed only ``bfy_sched`` and ``bfy_lat_mon``
-  against A, so the figures of ``bfy_regs``, ``bfy_rdata_path`` and
-  ``bfy_axi_port`` measured on A hold for B.
+=== ==========================================================================
+Key Commit subject
+=== ==========================================================================
+A   Return once from the register and MRS order functions so that every case
+    arm is a measurable line
+B   Merge the registered start event, the queued refresh PREA and the refresh
+    tests
+C   Merge the write path that reads lines from the port buffers
+D   Read write lines from the port buffers at send time and drop the line
+    staging
+=== ==========================================================================
+
+C is the RTL of today. ``bfy_regs`` and ``bfy_rdata_path`` are the same in
+A, B and C, ``bfy_apb_bridge`` and ``bfy_lat_mon`` are the same in B and C,
+and ``bfy_axi_port`` and ``bfy_wdata_path`` are the same in D and C.
+``bfy_sched`` lost its write staging input in C, so its figures on B are
+out of date.
 
 Synthesis
 ~~~~~~~~~
@@ -167,28 +180,29 @@ Synthesis
 Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
+``bfy_dmc_top``              C   TOPCELL TOPAREA TOPWCS   TOPWCH  TOPBCS   TOPBCH
 ``bfy_sched`` (8 requestors) B   44,628  5,348   613.4    64.5    1,295.4  35.1
-``bfy_axi_port``             A   58,209  8,301   988.7    54.0    1,041.8  36.5
-``bfy_wdata_path``           n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_axi_port``             D   60,488  8,504   988.5    75.4    1,041.6  35.9
+``bfy_wdata_path``           D   11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3
-``bfy_regs``                 A   8,140   1,016   1,015.2  56.0    1,055.1  36.6
-``bfy_apb_bridge``           n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_regs``                 C   8,140   1,016   469.8    56.0    509.7    36.6
+``bfy_apb_bridge``           B   688     110     1,713.3  63.1    1,831.9  30.8
 ``bfy_lat_mon``              n/m n/m     n/m     n/m      n/m     n/m      n/m
-``bfy_dmc_top``              n/m n/m     n/m     n/m      n/m     n/m      n/m
 ============================ === ======= ======= ======== ======= ======== =======
 
-The figures marked n/m were not measured on A or B. ``bfy_axi_port`` and
-``bfy_regs`` were timed before the feed-through bounds were added. With the
-bounds, the worst feed-through of ``bfy_axi_port`` (``regs_port_open`` to
-``s_axi_arready``, 102.1 ps) has 443.3 ps of slack at WC, which an
-interactive OpenSTA run on the same netlist gave and no target has
-measured.
+``bfy_lat_mon`` has not been synthesized on B or C. The ``bfy_axi_port``
+and ``bfy_wdata_path`` rows on D were timed before the feed-through bounds
+were added. On A, before the staging was removed, one port had 58,209
+cells (8,301 um2) and +988.7 ps of WC setup slack.
 
-The synthesis of ``bfy_axi_port`` finished in 608 s, of which 556 s were
-spent in the ABC technology mapping (99 s of processor time on a loaded
-machine). Every ``proc`` pass took less than 0.2 s, so no slow construct
-remains in the port. The elapsed times are long because the machine was
-shared, and ``bfy_sched`` took 1,430 s for 42 s of Yosys processor time.
+TOPTEXT
+
+The synthesis of ``bfy_axi_port`` on A finished in 608 s, of which 556 s
+were spent in the ABC technology mapping (99 s of processor time on a
+loaded machine). Every ``proc`` pass took less than 0.2 s, so no slow
+construct remains in the port. The elapsed times are long because the
+machine was shared with other jobs. The synthesis of ``bfy_sched`` on B
+took 1,430 s for 556 s of processor time.
 
 Layout
 ~~~~~~
@@ -198,21 +212,28 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
                                                                             (um2)
 =================== === ====== === ======== ======= ======== ======= ====== =====
 ``bfy_rdata_path``  A   yes    0   764.6    40.3    941.6    25.5    14,991 1,897
-``bfy_regs``        A   yes    0   814.7    11.7    1,016.8  15.6    11,202 1,213
-``bfy_apb_bridge``  B   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
-``bfy_sched``       B   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
-``bfy_lat_mon``     -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
-``bfy_axi_port``    -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
-``bfy_wdata_path``  -   n/m    n/m n/m      n/m     n/m      n/m     n/m    n/m
+``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
+``bfy_apb_bridge``  B   yes    0   1,655.5  6.0     1,792.8  25.7    1,256  141
+``bfy_sched``       -   no
+``bfy_lat_mon``     -   no
+``bfy_axi_port``    -   no
+``bfy_wdata_path``  -   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
 Cells and area in this table are the instances of the routed unit, with
-buffers, clock tree, hold buffers and tap cells and without fill.
-``bfy_rdata_path`` and ``bfy_regs`` pass ``make pnr``: every net is routed,
-the router reports no DRC violation, and no slack is negative at either
-corner. ``bfy_rdata_path`` carries the 3,184 hold buffers described under
-Input hold, and ``bfy_regs`` needed 77. ``bfy_regs`` was laid out before
-the feed-through bounds were added.
+buffers, clock tree, hold buffers and tap cells and without fill. The units
+marked yes pass ``make pnr``: every net is routed, the router reports no
+DRC violation, and no slack is negative at either corner.
+``bfy_rdata_path`` carries the 3,184 hold buffers described under Input
+hold, ``bfy_regs`` needed 74 and ``bfy_apb_bridge`` 86. The worst WC
+setup path of ``bfy_apb_bridge`` is the core reset reaching the ``pclk``
+reset synchronizer under the crossing bound.
+
+The layouts of the other four units were not run on C. A layout of
+``bfy_sched`` on B was stopped in global placement when C changed the
+scheduler. ``bfy_lat_mon``, ``bfy_axi_port`` and ``bfy_wdata_path`` are
+above 25,000 cells after synthesis, and they were held back while the full
+design was being synthesized, so that no two large jobs ran at once.
 
 Feed-throughs
 ~~~~~~~~~~~~~
