@@ -54,6 +54,11 @@ if { [llength $clocks] == 0 } {
 # not buffered yet, so recovery and removal checks mean nothing there.
 set group_args {}
 if { $stage == "synth" } {
+  # Drop recovery and removal checks as well, because a bounded crossing
+  # path ends at the reset pin of a synchronizer and is otherwise timed as
+  # a recovery check through the unbuffered reset net.
+  set ::sta_recovery_removal_checks_enabled 0
+
   set groups $clocks
   if { [llength $clocks] > 1 } {
     lappend groups "path delay"
