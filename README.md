@@ -76,7 +76,8 @@ command fails when any of them does.
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, each against its catching test or its eqy proof |
 | `make mutants-ci` | The rows marked for CI only, for a quicker check |
 | `make model` | Murphi models (outside CI) |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design on ASAP7, timed at WC and BC (outside CI) |
+| `make pnr` | OpenROAD flow layout of every unit on ASAP7, one unit at a time (outside CI) |
 
 When `test` and `coverage` are given in one call, `make test` builds the
 RTL testbenches with coverage into `build/cov`, and `make coverage` only
@@ -95,6 +96,14 @@ installs the system and Python packages and fails when one of the
 preinstalled tools is missing. `python3 dv/run_tests.py --long` also runs
 the initialization with the power-up waits at their reset values, which
 takes about 263,000 cycles and stays outside CI.
+
+The design is laid out unit by unit. The full design is far above 40,000
+cells (one AXI port alone synthesizes to about 60,000), which is past the
+size that the flow can place and route in one piece within the memory and
+time of a build machine. `make synth` therefore synthesizes and times the
+full design as a whole, and `make pnr` takes each unit through layout on its
+own with the same configuration and constraints. `doc/implementation.rst`
+describes the flow and its results.
 
 ## Measured results
 
