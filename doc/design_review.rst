@@ -215,9 +215,11 @@ Found during design and test
        refresh's tRFC in a model that followed the written rule.
      - Low
      - The specification now holds a queued refresh's PREA until tRFC after
-       the previous REF. The engine adds three more cycles than the rule,
-       which is listed as a known issue.
-     - ``dv/unit/sched`` test_queued_refresh_waits_rfc (listed)
+       the previous REF, and the engine goes from its tRFC wait straight to
+       that PREA.
+     - ``dv/unit/sched`` test_queued_refresh_waits_rfc, ``dv/unit/refresh``
+       test_refresh_queued_due and test_queued_refresh_delay, and the
+       reference model's queued refresh case
 
 Write data path without the line copy
 -------------------------------------
@@ -247,10 +249,11 @@ plan for this change was reviewed with the cases below.
        either.
      - Medium
      - An INCR burst whose wrapped beats come back to the line of its first
-       beat (256 beats of 16 bytes, bit 4 or 5 of the start address set) is
-       answered SLVERR with no DRAM access and its W beats consumed, like a
-       FIXED burst, on both AW and AR.
-     - ``dv/unit/port`` test_incr_page_revisit
+       beat (beats of 16 bytes, length plus bits 5:4 of the start address at
+       least 257) is answered SLVERR with no DRAM access and its W beats
+       consumed, like a FIXED burst, on both AW and AR.
+     - ``dv/unit/port`` test_incr_page_revisit, ``dv/tests``
+       test_incr_page_revisit and test_incr_page_revisit_short
    * - W2
      - A strobe array with byte enables would keep only the last narrow
        beat's strobes of a lane, and a reused line could keep stale strobes.
@@ -302,5 +305,8 @@ plan for this change was reviewed with the cases below.
      - Low
      - The specification requires ``tphy_wrlat + tphy_wrdata <= CWL`` as
        well as the PHY's own relation. The controller does not check it.
-     - Not tested. Every parameter set of the top-level tests has
-       ``tphy_wrlat + tphy_wrdata = CWL``.
+     - Not tested at the field maxima within the rule, because MR2 encodes
+       a CWL of at most 20. The three standard parameter sets have
+       ``tphy_wrlat + tphy_wrdata = CWL``. ``dv/tests``
+       test_write_buffer_full runs 63 and 15 with ``CWL`` 78 and MR2 at 16
+       to reach the deepest tag queue, which is outside the relation.

@@ -313,8 +313,7 @@ specification requires.
    * - ``late_notice``
      - ``test_acts_entering_for_due_cycle``
    * - ``held_refresh_skips_rfc``
-     - ``test_queued_refresh_waits_rfc`` (a known issue, see the known-issues
-       list)
+     - ``test_queued_refresh_waits_rfc``
    * - ``drain_waits_for_every_hit``
      - ``test_row_hit_stream_across_refresh``
    * - ``last_wr_only``

@@ -352,7 +352,7 @@ Data, monitor, refresh and resets
        ``test_refresh.test_drain_waits_for_pre_flags``,
        ``test_sched.test_no_row_command_from_due_cycle``,
        ``test_sched.test_due_meets_entry``,
-       ``test_sched.test_row_command_in_due_cycle`` (known issue)
+       ``test_sched.test_row_command_in_due_cycle``
      - ``c_ref``, ``c_prea_after_drain``, ``c_act_at_trfc``
      - DFI timing checker, reference model
    * - A second refresh due while one is pending (Refresh)
