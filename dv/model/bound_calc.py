@@ -88,10 +88,11 @@ class BoundCalculator:
     start cycle, unless a name ends in _cyc.
     """
 
-    def __init__(self, params, part=None):
+    def __init__(self, params, part=None, envelope=True):
         self.p = params
         self.part = list(part if part is not None else params.part)
         self.active = [req for req in range(NUM_REQ) if self.part[req]]
+        self.envelope = envelope
         self._cache = {}
 
     # gaps between column commands
@@ -183,24 +184,38 @@ class BoundCalculator:
             times.append(max(following))
         return times[-1]
 
-    def act_history(self, entry, others, coupled_entries):
+    def access_step(self):
+        """Least clocks from a requestor's ACT to the entry of its next access's PRE or ACT.
+
+        The RD or WR enters at ACT + tRCD at the earliest and the next command
+        two cycles after that RD or WR's cycle, which is tRCD + 5 clocks when
+        the ACT is at phase 2 of its cycle. ACT_TO_ACT_MIN holds for a short
+        tRCD, where the two-cycle entry rule of the RD or WR binds instead.
+        """
+        return max(ACT_TO_ACT_MIN, self.p.tRCD + 5)
+
+    def act_history(self, entry, others, coupled_entries, pending=0):
         """The four latest ACTs of earlier accesses that can still matter.
 
         An ACT of a requestor comes at least ACT_TO_ACT_MIN clocks after its
         previous one: its RD or WR enters no earlier than two cycles after the
-        ACT's cycle, and the next access's ACT two cycles after that RD or WR
-        (tRCD + 5 also holds, but would make the bound fall as tRCD grows). A
-        coupled interferer's previous ACT is at least tRP + ACT_TO_ACT_MIN
-        (its other bank) or tRP + tRAS (the same bank) before its current
-        one, and the victim's previous ACT is at clock OWN_ACT_LATEST at the
-        latest. The four latest of these, at least T_RRD_S_MIN apart, are kept.
+        ACT's cycle, and the next access's ACT two cycles after that RD or WR.
+        The first pending interferers hold an ACT that is older than the
+        victim's, so their previous ACT is a whole access earlier (see
+        access_step). A coupled interferer's previous ACT is at least tRP +
+        access_step (its other bank) or tRP + tRAS (the same bank) before its
+        current one, and the victim's previous ACT is at clock OWN_ACT_LATEST
+        at the latest. The four latest of these, at least T_RRD_S_MIN apart,
+        are kept.
         """
         p = self.p
         step = ACT_TO_ACT_MIN
+        access = self.access_step()
         candidates = []
-        for _ in range(others):
-            candidates += [entry - step, entry - 2 * step]
-        candidates += [time - p.tRP - min(p.tRAS, step) for time in coupled_entries]
+        for index in range(others):
+            spacing = access if index < pending else step
+            candidates += [entry - spacing, entry - 2 * spacing]
+        candidates += [time - p.tRP - min(p.tRAS, access) for time in coupled_entries]
         candidates.append(OWN_ACT_LATEST)
         history = []
         for candidate in sorted(candidates, reverse=True):
@@ -230,8 +245,8 @@ class BoundCalculator:
                 earlier = 4 * (_cycle(pre) - index) + 3
                 coupled_entries.append(min(entry, max(earlier + max(p.tRP, p.tRC - p.tRAS), 4 * (_cycle(earlier) + 2))))
             rest = interferers - coupled
-            history = self.act_history(entry, rest, coupled_entries)
             for older in range(rest + 1):
+                history = self.act_history(entry, rest, coupled_entries, older)
                 act = self.act_sequence(history + coupled_entries + [entry] * older, entry) + rest - older
                 if worst is None or act > worst[2]:
                     worst = (pre, entry, act, coupled, older)
@@ -433,6 +448,17 @@ class BoundCalculator:
         ACT, the victim has paid its own PRE and tRP and loses its ACT as
         well. The latter is the worse case, so D is placed in the cycle in
         which the victim's ACT would have issued at the latest.
+
+        D in that cycle does not cost the drain or the accesses after the
+        refresh anything. One ACT issues per cycle, so every ACT older than
+        the victim's issued before D, and every other requestor can still hold
+        an RD or WR of an access that started before D. The drain chain and
+        the refresh race are therefore taken at their own worst. What limits D
+        is how long the victim's ACT can wait. An interferer whose ACT or PRE
+        is older than the victim's holds it as its only FIFO command, so its
+        previous ACT was at least access_step clocks before it (act_history).
+        At the reset values this puts D at cycle 32 after the start instead of
+        cycle 36 with the 13-clock spacing.
         """
         path = self.closed_path(write, terms)
         plain = _cycle(path["done"])
@@ -450,6 +476,29 @@ class BoundCalculator:
             terms["refresh_after_pre_cyc"] = with_refresh
             terms["refresh_before_pre_cyc"] = prea_replaces_pre
         return max(plain, with_refresh, prea_replaces_pre)
+
+    def shorter_trcd_bound(self, req, write, terms=None):
+        """Largest closed bound over every shorter tRCD, so that a longer tRCD never lowers a bound.
+
+        access_step grows with tRCD and moves the pending interferers' earlier
+        ACTs back, so the victim's ACT and with it the due cycle can come a
+        clock earlier while the rest of the path is a clock later. Each of
+        these bounds is a bound of its own parameter set, and the largest one
+        is kept.
+        """
+        if not self.envelope:
+            return 0
+        worst, worst_trcd = 0, self.p.tRCD
+        for trcd in range(self.p.tRCD):
+            if ("shorter", trcd) not in self._cache:
+                self._cache[("shorter", trcd)] = BoundCalculator(self.p.copy(tRCD=trcd), self.part, envelope=False)
+            value = self._cache[("shorter", trcd)].closed_bound(req, write)
+            if value > worst:
+                worst, worst_trcd = value, trcd
+        if terms is not None:
+            terms["shorter_trcd_cyc"] = worst
+            terms["shorter_trcd"] = worst_trcd
+        return worst
 
     def refresh_pending_cycles(self):
         """Longest time from a due cycle to the end of its refresh's pending time, in cycles."""
@@ -473,7 +522,7 @@ class BoundCalculator:
         if klass % 2 == 0:
             value = self.open_bound(req, write, terms)
         else:
-            value = self.closed_bound(req, write, terms)
+            value = max(self.closed_bound(req, write, terms), self.shorter_trcd_bound(req, write, terms))
         limit = self.largest_bound()
         if value > limit:
             raise BoundRangeError(

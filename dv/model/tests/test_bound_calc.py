@@ -141,3 +141,59 @@ def test_largest_bound_reset_values():
     assert (terms["ref_clock"], terms["refresh_end"]) == (204, 718)
     assert calc.refresh_pending_cycles() == 180
     assert calc.largest_bound() == 2680
+
+
+def test_older_act_holder_spacing():
+    """An interferer whose ACT is older than the victim's had its previous ACT a whole access earlier.
+
+    Reset values: the previous ACT's RD or WR enters at ACT + tRCD at the
+    earliest and the next PRE or ACT two cycles after that RD or WR's cycle,
+    so the spacing is tRCD + 5 = 26 (ACT at phase 2). With entry 100, one
+    pending interferer gives 74 and 48, one other interferer 87 and 74, and
+    the four latest, at least 4 apart, are 87, 74, 70 and 48. A coupled ACT
+    entering at 84 had its PRE tRP earlier and its previous ACT at 84 - 21 - 26.
+    """
+    params = param_sets.load("ddr4_2933_jedec")
+    calc = BoundCalculator(params)
+    assert calc.access_step() == params.tRCD + 5 == 26
+    assert BoundCalculator(params.copy(tRCD=8)).access_step() == 13
+    assert BoundCalculator(params.copy(tRCD=2)).access_step() == 13
+    assert calc.act_history(100, 2, [], pending=1) == [87, 74, 70, 48]
+    assert calc.act_history(100, 2, [], pending=0) == [87, 83, 74, 70]
+    assert calc.act_history(100, 0, [84]) == [37, -2]
+
+
+def test_due_cycle_reset_values():
+    """Latest due cycle with the victim's ACT still waiting, reset values.
+
+    The victim's PRE enters at 45 (its WR at 3, then 16 + 4 + 22) and five
+    older PREs put it at 4 (11 + 5) + 2 = 66, so its ACT enters at 87. The
+    coupled ACTs enter at 68, 72, 76, 80 and 84, and the two other
+    interferers' earlier ACTs are at 74 and 61, which leaves 74, 70, 61 and 57
+    as history. With tRRD_L 8 and tFAW 31 the victim's ACT comes at 129, and
+    the two others' column commands take its phase twice, so 131, cycle 32.
+    A 13-clock spacing for the coupled interferers would give cycle 36.
+    """
+    calc = BoundCalculator(param_sets.load("ddr4_2933_jedec"))
+    terms = Terms()
+    calc.bound(0, 3, terms)
+    assert terms["pre_issue"] == 66
+    assert terms["act_entry"] == 87
+    assert terms["act_issue"] == 131
+    assert terms["due_cyc"] == 32
+
+
+def test_longer_trcd_never_lowers():
+    """Every tRCD step from 0 on keeps every bound, although the pending ACT spacing grows with tRCD."""
+    base = param_sets.load("ddr4_2933_jedec")
+    before = None
+    for trcd in range(base.tRCD + 5):
+        after = table(base.copy(tRCD=trcd))
+        print(f"tRCD {trcd}: closed write bounds {[row[3] for row in after]}")
+        if before is not None:
+            for req in range(8):
+                for klass in range(4):
+                    assert after[req][klass] >= before[req][klass], (
+                        f"tRCD {trcd - 1} -> {trcd} lowers BOUND[{req}][{klass}] "
+                        f"from {before[req][klass]} to {after[req][klass]}")
+        before = after
