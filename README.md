@@ -113,7 +113,7 @@ are also listed in `dv/known_issues.txt`.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
-| Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 89.4%, 87.3%, 88.3%, 89.1%, 90.6%, 86.0%, 90.7%, 89.1% (203 of 227 to 246 of 276 cycles, reset parameter set); six requestors below the target (listed) | `make test` (`test_closed_write_tightness`) |
+| Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 88.4%, 90.7%, 90.2%, 91.7%, 89.3%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set); requestors 1 and 5 below the target (listed) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (473 of 473 points), RTL before the write path merge | `make test coverage` |
@@ -130,4 +130,4 @@ the unproved bounded progress in `make formal`, the layout
 (`make pnr` has routed only the APB bridge), the full-design
 synthesis, the netlist check, the duration of the test command, the area of
 the write data path's in-flight line queue and the closed-write bound
-tightness of six requestors.
+tightness of two requestors.
