@@ -482,9 +482,9 @@ class BoundCalculator:
 
         access_step grows with tRCD and moves the pending interferers' earlier
         ACTs back, so the victim's ACT and with it the due cycle can come a
-        clock earlier while the rest of the path is a clock later. Each of
-        these bounds is a bound of its own parameter set, and the largest one
-        is kept.
+        clock earlier while the rest of the path is a clock later. The bound
+        of the programmed tRCD is taken with these, so the largest one is still
+        an upper bound.
         """
         if not self.envelope:
             return 0
