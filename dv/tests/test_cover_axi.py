@@ -56,11 +56,8 @@ class PortBeats:
         if port == self.port:
             self.events.append((channel, cycle, fields))
 
-    def of(self, channel, since=0):
-        return [fields for name, cycle, fields in self.events if name == channel and cycle >= since]
-
-    def timed(self, channel):
-        return [(cycle, fields) for name, cycle, fields in self.events if name == channel]
+    def timed(self, channel, since=0):
+        return [(cycle, fields) for name, cycle, fields in self.events if name == channel and cycle >= since]
 
     def stop(self):
         self.env.axi_listeners.remove(self.feed)
@@ -103,6 +100,43 @@ async def raw_write(master, awid, addr, size, burst, data):
     return done.data
 
 
+def check_error_answers(handshakes, log, start_cycle, rid, bid, resp, beats, bursts=None):
+    """Problems with the error answers of bursts since start_cycle and with any DRAM access they made.
+
+    The B responses are counted only when bursts is given.
+    """
+    w_beats = handshakes.timed("w", start_cycle)
+    r_beats = handshakes.timed("r", start_cycle)
+    b_responses = handshakes.timed("b", start_cycle)
+    problems = []
+
+    # Count the handshakes
+    if bursts is None:
+        if len(r_beats) != beats or len(w_beats) != beats:
+            problems.append(f"{len(r_beats)} R beats and {len(w_beats)} W beats, expected {beats} of each")
+    elif len(r_beats) != beats or len(w_beats) != beats or len(b_responses) != bursts:
+        problems.append(f"{len(r_beats)} R beats, {len(w_beats)} W beats and {len(b_responses)} B responses, "
+                        f"expected {beats}, {beats} and {bursts}")
+
+    # Check the ID, response and data of every answer
+    bad_r = [(cycle, fields) for cycle, fields in r_beats if fields[0] != rid or fields[1] or fields[2] != resp]
+    if bad_r:
+        listing = "; ".join(f"cycle {cycle} rid {seen_rid} rresp {rresp} rdata 0x{rdata:x}"
+                            for cycle, (seen_rid, rdata, rresp, _) in bad_r)
+        problems.append(f"{len(bad_r)} R beats not rid {rid}, {resp.name} and zero data: {listing}")
+    bad_b = [(cycle, fields) for cycle, fields in b_responses if fields != [bid, resp]]
+    if bad_b:
+        listing = "; ".join(f"cycle {cycle} bid {seen_bid} bresp {bresp}" for cycle, (seen_bid, bresp) in bad_b)
+        problems.append(f"{len(bad_b)} B responses not bid {bid} and {resp.name}: {listing}")
+
+    # Check that no DRAM access was made
+    commands = [(clock, command["cmd"]) for clock, command in log.commands
+                if clock >= 4 * start_cycle and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
+    if commands:
+        problems.append(f"{len(commands)} DRAM commands during the bursts, expected none, first {commands[:4]}")
+    return problems
+
+
 @cocotb.test()
 async def test_forbidden_bursts(dut):
     """Reserved burst type, beats wider than the data bus and WRAP lengths other than 2, 4, 8 and 16."""
@@ -116,7 +150,7 @@ async def test_forbidden_bursts(dut):
     assert (await master.write(addr, data)).resp == AxiResp.OKAY
 
     handshakes = PortBeats(env, port)
-    start = 4 * env.cycle
+    start_cycle = env.cycle
     problems = []
     for name, burst, size, beats in FORBIDDEN:
         env.log.info("%s: read and write, %d beats of size %d", name, beats, size)
@@ -129,28 +163,19 @@ async def test_forbidden_bursts(dut):
     handshakes.stop()
 
     env.log.info("checking every handshake against the specification")
+    expected_beats = sum(beats for _, _, _, beats in FORBIDDEN)
+    problems += check_error_answers(handshakes, log, start_cycle, 3, 4, AxiResp.SLVERR, expected_beats)
     r_beats = handshakes.timed("r")
     w_beats = handshakes.timed("w")
-    expected_beats = sum(beats for _, _, _, beats in FORBIDDEN)
-    if len(r_beats) != expected_beats or len(w_beats) != expected_beats:
-        problems.append(f"{len(r_beats)} R beats and {len(w_beats)} W beats, expected {expected_beats} of each")
-    for cycle, (rid, rdata, rresp, _) in r_beats:
-        if rresp != AxiResp.SLVERR or rdata or rid != 3:
-            problems.append(f"cycle {cycle}: R beat rid {rid} rresp {rresp} rdata 0x{rdata:x}, expected rid 3, SLVERR, zero")
     firsts = [sum(beats for _, _, _, beats in FORBIDDEN[:index]) for index in range(len(FORBIDDEN))]
     first_beats = [r_beats[index] for index in firsts if index < len(r_beats)]
     for (ar_cycle, _), (r_cycle, _) in zip(handshakes.timed("ar"), first_beats):
         if r_cycle < ar_cycle + NO_ACCESS_DELAY:
             problems.append(f"first R beat in cycle {r_cycle}, earlier than {NO_ACCESS_DELAY} cycles after the AR in {ar_cycle}")
     last_w = [cycle for cycle, fields in w_beats if fields[2]]
-    for w_cycle, (b_cycle, (bid, bresp)) in zip(last_w, handshakes.timed("b")):
-        if bresp != AxiResp.SLVERR or bid != 4:
-            problems.append(f"cycle {b_cycle}: B bid {bid} bresp {bresp}, expected bid 4 and SLVERR")
+    for w_cycle, (b_cycle, _) in zip(last_w, handshakes.timed("b")):
         if b_cycle < w_cycle + NO_ACCESS_DELAY:
             problems.append(f"B in cycle {b_cycle}, earlier than {NO_ACCESS_DELAY} cycles after the last W beat in {w_cycle}")
-    columns = [clock for clock, command in log.commands if clock >= start and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
-    if columns:
-        problems.append(f"{len(columns)} DRAM commands issued during the forbidden bursts, expected none")
 
     env.log.info("the port still serves a normal burst, and the line kept its data")
     response = await master.read(addr, 64)
@@ -168,7 +193,7 @@ async def check_out_of_range(env, port, cases):
     top = capacity(env.part[port])
     starts = (top, top + 0x1230, (1 << 33) - 256)
     handshakes = PortBeats(env, port)
-    start_clock = 4 * env.cycle
+    start_cycle = env.cycle
     problems = []
 
     for addr in starts:
@@ -184,24 +209,7 @@ async def check_out_of_range(env, port, cases):
 
     # Check every handshake of the bursts
     total = len(starts) * sum(beats for _, _, _, beats in cases)
-    r_beats = handshakes.of("r")
-    b_responses = handshakes.of("b")
-    if len(r_beats) != total or len(handshakes.of("w")) != total or len(b_responses) != len(starts) * len(cases):
-        problems.append(f"{len(r_beats)} R beats, {len(handshakes.of('w'))} W beats and {len(b_responses)} B responses, "
-                        f"expected {total}, {total} and {len(starts) * len(cases)}")
-    bad_r = [fields for fields in r_beats if fields[0] != 10 or fields[1] or fields[2] != AxiResp.DECERR]
-    if bad_r:
-        rid, rdata, rresp, _ = bad_r[0]
-        problems.append(f"{len(bad_r)} R beats not DECERR with zero data, first rid {rid} rresp {rresp} rdata 0x{rdata:x}")
-    bad_b = [fields for fields in b_responses if fields != [9, AxiResp.DECERR]]
-    if bad_b:
-        problems.append(f"B responses {bad_b[:4]}, expected bid 9 and DECERR")
-
-    # Check that no DRAM access was made
-    columns = [(clock, command["cmd"]) for clock, command in log.commands
-               if clock >= start_clock and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
-    if columns:
-        problems.append(f"{len(columns)} DRAM commands during the bursts, expected none, first {columns[:4]}")
+    problems += check_error_answers(handshakes, log, start_cycle, 10, 9, AxiResp.DECERR, total, len(starts) * len(cases))
     return problems
 
 
@@ -269,7 +277,6 @@ async def check_revisits(env, port, page, cases):
     beats_log = PortBeats(env, port)
     problems = []
     start_cycle = env.cycle
-    start_clock = 4 * env.cycle
 
     for offset, beats in cases:
         env.log.info("write of %d beats from page offset 0x%x, expected SLVERR without a DRAM access", beats, offset)
@@ -285,25 +292,7 @@ async def check_revisits(env, port, page, cases):
 
     # Check every handshake of the bursts
     total = sum(beats for _, beats in cases)
-    w_beats = beats_log.of("w", start_cycle)
-    r_beats = beats_log.of("r", start_cycle)
-    b_responses = beats_log.of("b", start_cycle)
-    if len(w_beats) != total or len(r_beats) != total or len(b_responses) != len(cases):
-        problems.append(f"{len(w_beats)} W beats, {len(r_beats)} R beats and {len(b_responses)} B responses, "
-                        f"expected {total}, {total} and {len(cases)}")
-    bad_r = [fields for fields in r_beats if fields[0] != 8 or fields[1] or fields[2] != AxiResp.SLVERR]
-    if bad_r:
-        rid, rdata, rresp, _ = bad_r[0]
-        problems.append(f"{len(bad_r)} R beats not SLVERR with zero data, first rid {rid} rresp {rresp} rdata 0x{rdata:x}")
-    bad_b = [fields for fields in b_responses if fields != [7, AxiResp.SLVERR]]
-    if bad_b:
-        problems.append(f"B responses {bad_b}, expected bid 7 and SLVERR")
-
-    # Check that no DRAM access was made
-    columns = [(clock, command["cmd"]) for clock, command in log.commands
-               if clock >= start_clock and command["cmd"] in ("ACT", "RD", "WR", "PRE")]
-    if columns:
-        problems.append(f"{len(columns)} DRAM commands during the bursts, expected none, first {columns[:4]}")
+    problems += check_error_answers(beats_log, log, start_cycle, 8, 7, AxiResp.SLVERR, total, len(cases))
     beats_log.stop()
     return problems
 
