@@ -185,6 +185,20 @@ def test_page_revisit_answered_as_fixed():
     assert sb.idle()
 
 
+def faulty_read(*request, **faults):
+    """Scoreboard after one read through a fresh ideal slave, answered with the given faults"""
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).read(sb, 0, 1, *request, **faults)
+    return sb
+
+
+def faulty_write(*request, **faults):
+    """Scoreboard after one write through a fresh ideal slave, answered with the given faults"""
+    sb = PortScoreboard(1, MASK, background=background_line)
+    IdealSlave(MASK).write(sb, 0, 1, *request, **faults)
+    return sb
+
+
 def test_faulty_responses_are_caught():
     cases = []
 
@@ -194,25 +208,11 @@ def test_faulty_responses_are_caught():
     slave.read(sb, 10, 1, 0x40, 4, 4, INCR, corrupt=2)
     cases.append((sb, "read byte"))
 
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x40, 4, 4, INCR, resp_override=SLVERR)
-    cases.append((sb, "rresp SLVERR, expected OKAY"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 1 << 31, 1, 4, INCR, resp_override=OKAY)
-    cases.append((sb, "expected DECERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x40, 1, 4, FIXED, resp_override=SLVERR, corrupt=0)
-    cases.append((sb, "read byte"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x30, 256, 4, INCR, resp_override=OKAY)
-    cases.append((sb, "rresp OKAY, expected SLVERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x30, 256, 4, INCR, corrupt=255)
-    cases.append((sb, "read byte"))
+    cases.append((faulty_read(0x40, 4, 4, INCR, resp_override=SLVERR), "rresp SLVERR, expected OKAY"))
+    cases.append((faulty_read(1 << 31, 1, 4, INCR, resp_override=OKAY), "expected DECERR"))
+    cases.append((faulty_read(0x40, 1, 4, FIXED, resp_override=SLVERR, corrupt=0), "read byte"))
+    cases.append((faulty_read(0x30, 256, 4, INCR, resp_override=OKAY), "rresp OKAY, expected SLVERR"))
+    cases.append((faulty_read(0x30, 256, 4, INCR, corrupt=255), "read byte"))
 
     sb = PortScoreboard(1, MASK, background=background_line)
     sb.on_aw(0, 1, 0x10, 256, 4, INCR)
@@ -221,29 +221,12 @@ def test_faulty_responses_are_caught():
     sb.on_b(300, 1, OKAY)
     cases.append((sb, "bresp OKAY, expected SLVERR"))
 
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, (1 << 31) + 0x10, 256, 4, INCR, resp_override=SLVERR)
-    cases.append((sb, "rresp SLVERR, expected DECERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 1 << 31, 2, 4, FIXED, resp_override=SLVERR)
-    cases.append((sb, "rresp SLVERR, expected DECERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).write(sb, 0, 1, 1 << 31, 2, 4, FIXED, bytes(32), resp_override=SLVERR)
-    cases.append((sb, "bresp SLVERR, expected DECERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).write(sb, 0, 1, 0x40, 3, 4, WRAP, bytes(48), resp_override=OKAY)
-    cases.append((sb, "bresp OKAY, expected SLVERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x40, 2, 5, INCR, resp_override=OKAY)
-    cases.append((sb, "rresp OKAY, expected SLVERR"))
-
-    sb = PortScoreboard(1, MASK, background=background_line)
-    IdealSlave(MASK).read(sb, 0, 1, 0x40, 4, 4, RESERVED, corrupt=1)
-    cases.append((sb, "read byte"))
+    cases.append((faulty_read((1 << 31) + 0x10, 256, 4, INCR, resp_override=SLVERR), "rresp SLVERR, expected DECERR"))
+    cases.append((faulty_read(1 << 31, 2, 4, FIXED, resp_override=SLVERR), "rresp SLVERR, expected DECERR"))
+    cases.append((faulty_write(1 << 31, 2, 4, FIXED, bytes(32), resp_override=SLVERR), "bresp SLVERR, expected DECERR"))
+    cases.append((faulty_write(0x40, 3, 4, WRAP, bytes(48), resp_override=OKAY), "bresp OKAY, expected SLVERR"))
+    cases.append((faulty_read(0x40, 2, 5, INCR, resp_override=OKAY), "rresp OKAY, expected SLVERR"))
+    cases.append((faulty_read(0x40, 4, 4, RESERVED, corrupt=1), "read byte"))
 
     sb = PortScoreboard(1, MASK, background=background_line)
     sb.on_ar(0, 5, 0, 2, 4, INCR)

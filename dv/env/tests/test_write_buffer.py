@@ -28,6 +28,14 @@ def fill(buffer, count, cycle=10):
     return cycle
 
 
+def offer_one_more(count):
+    """Fill count lines, then offer the AW of one more; return the buffer and the cycle after the fill"""
+    buffer = WriteBuffer(0, MASK, DELAY)
+    cycle = fill(buffer, count)
+    buffer.aw(cycle, line(count), 4, 4, INCR)
+    return buffer, cycle
+
+
 def test_beat_kinds():
     assert beat_kinds(MASK, line(0), 8, 4, INCR) == ["new", "same", "same", "same"] * 2
     assert beat_kinds(MASK, line(0), 4, 4, FIXED) == ["none"] * 4
@@ -61,25 +69,19 @@ def test_full_buffer_holds_ready_low():
 
 
 def test_overflow_is_caught():
-    buffer = WriteBuffer(0, MASK, DELAY)
-    cycle = fill(buffer, 8)
-    buffer.aw(cycle, line(8), 4, 4, INCR)
+    buffer, cycle = offer_one_more(8)
     buffer.check(cycle + 1, 1, 1)
     assert buffer.error_count == 1
 
 
 def test_early_stall_is_caught():
-    buffer = WriteBuffer(0, MASK, DELAY)
-    cycle = fill(buffer, 7)
-    buffer.aw(cycle, line(7), 4, 4, INCR)
+    buffer, cycle = offer_one_more(7)
     buffer.check(cycle + 1, 1, 0)
     assert buffer.error_count == 1
 
 
 def test_late_free_is_caught():
-    buffer = WriteBuffer(0, MASK, DELAY)
-    cycle = fill(buffer, 8)
-    buffer.aw(cycle, line(8), 4, 4, INCR)
+    buffer, cycle = offer_one_more(8)
     buffer.wr(4 * cycle)
     free = (4 * cycle + DELAY + 3) // 4 + 1
     buffer.release(free)
