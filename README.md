@@ -116,11 +116,12 @@ are also listed in `dv/known_issues.txt`.
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 89.4%, 87.3%, 88.3%, 89.1%, 90.6%, 86.0%, 90.7%, 89.1% (203 of 227 to 246 of 276 cycles, reset parameter set); six requestors below the target (listed) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | every synthesized unit met it (scheduler +505.5 ps after synthesis, +121.0 ps after placement); full design not measured; only the APB bridge routed | `syn/run_flow.sh synth`, `place` and `pnr` (parts of `make pnr`) |
-| RTL line coverage | 90% | 100.0% (473 of 473 points), RTL before the write path merge | `make test coverage` |
-| RTL branch coverage | 90% | 98.8% (494 of 500 points), same run | `make test coverage` |
-| Test plan cover points | all | 85 of 85, same run | `make test coverage` |
-| Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 62 s and 50 s | `make model` |
-| Mutants | every one caught or proved equivalent, at most two waived | 30 rows before the write path merge: 24 caught by tests, 4 proved equivalent with eqy, 2 surviving (rows 28 and 30, whose new tests came with the merge); not yet rerun on the current RTL | `make mutants` |
+| RTL line coverage | 90% | 100.0% (475 of 475 points) | `make test coverage` |
+| RTL branch coverage | 90% | 99.0% (503 of 508 points) | `make test coverage` |
+| Test plan cover points | all | 85 of 85 | `make test coverage` |
+| Scheduler proofs, two requestors and four banks | timing legality and bounded progress proved | 15 of 15 proof tasks pass with no depth limit, progress bound 300 cycles from generator entry, and the 4 simulation runs of the same properties pass | `make formal` |
+| Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 43 s and 30 s | `make model` |
+| Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 26 caught by tests, 4 proved equivalent with eqy (rows 16, 18, 21 and 25), none waived | `make mutants` |
 
 ## Known issues
 
