@@ -113,16 +113,18 @@ From                                                 To                        S
                                                      ``s_axi_awready``,
                                                      ``s_axi_wready``
 ``sched_issue``                                      ``rdp_regs_idle``         40%   2,727.0
-``sched_issue``                                      ``wdp_regs_idle``,        40%   2,727.0
-                                                     ``wdp_port_wstage_take``
+``sched_issue``                                      ``wdp_regs_idle``         40%   2,727.0
+``sched_issue``, ``cfg_dfi_timing``                  ``wdp_port_line_read``,   40%   2,727.0
+                                                     ``wdp_port_line_idx``
 ==================================================== ========================= ===== ==========
 
 The port's open state runs from the scheduler's status flops through
 ``bfy_regs`` and then through ``bfy_axi_port`` to the AXI ready outputs,
 two feed-throughs in series. They split the 40% that a single feed-through
-has between the two 30% budgets. The issue bus leaves the scheduler's issue
-register, and the idle flags and the line take end in flops of ``bfy_regs``
-and ``bfy_axi_port``, so each data path keeps the whole 40%. In the full
+has between the two 30% budgets. The issue bus and the DFI timing fields
+leave flops, and the idle flags and the line request end in flops of
+``bfy_regs`` and in the port's buffer read register, so each data path
+keeps the whole 40%. In the full
 design the bounds do not apply, and these paths are timed end to end.
 
 Input hold
@@ -180,7 +182,7 @@ Synthesis
 Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
-``bfy_dmc_top``              C   TOPCELL TOPAREA TOPWCS   TOPWCH  TOPBCS   TOPBCH
+``bfy_dmc_top``              C   569,648 79,246  732.3    35.9    1,349.2  28.3
 ``bfy_sched`` (8 requestors) B   44,628  5,348   613.4    64.5    1,295.4  35.1
 ``bfy_axi_port``             D   60,488  8,504   988.5    75.4    1,041.6  35.9
 ``bfy_wdata_path``           D   11,305  1,472   525.8    72.3    822.1    33.1
@@ -195,7 +197,20 @@ and ``bfy_wdata_path`` rows on D were timed before the feed-through bounds
 were added. On A, before the staging was removed, one port had 58,209
 cells (8,301 um2) and +988.7 ps of WC setup slack.
 
-TOPTEXT
+The full design meets 2,727 ps at both corners after synthesis. Its worst
+WC setup path runs from the AXI input ``axi1_awsize`` through the burst
+arithmetic of the port's write front end to ``u_wr_front.burst_q``, so it
+depends on the 30% input budget. Every path that crosses a unit
+feed-through is timed end to end in the full design and therefore has at
+least 732.3 ps of slack at WC. The first timing of ``make synth`` failed
+with -45,207.0 ps on two endpoints. The crossing bound from ``clk`` to
+``pclk`` was timed as a recovery check at the reset pin of the ``pclk``
+reset synchronizer, through the core reset net, which before placement is
+one unbuffered inverter driving 9,264 pins. ``syn/timing.tcl`` now leaves
+recovery and removal checks out of the synthesis timing, as it already
+meant to, and the figures above come from its timing step run again on the
+same ``make synth`` netlist. Yosys took 2,654 s, of which ABC took 2,247 s
+(1,561 s of processor time) to map 379,455 gates.
 
 The synthesis of ``bfy_axi_port`` on A finished in 608 s, of which 556 s
 were spent in the ABC technology mapping (99 s of processor time on a
@@ -214,10 +229,10 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_rdata_path``  A   yes    0   764.6    40.3    941.6    25.5    14,991 1,897
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
 ``bfy_apb_bridge``  B   yes    0   1,655.5  6.0     1,792.8  25.7    1,256  141
+``bfy_wdata_path``  C   n/m
 ``bfy_sched``       -   no
 ``bfy_lat_mon``     -   no
 ``bfy_axi_port``    -   no
-``bfy_wdata_path``  -   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
 Cells and area in this table are the instances of the routed unit, with
@@ -226,51 +241,67 @@ marked yes pass ``make pnr``: every net is routed, the router reports no
 DRC violation, and no slack is negative at either corner.
 ``bfy_rdata_path`` carries the 3,184 hold buffers described under Input
 hold, ``bfy_regs`` needed 74 and ``bfy_apb_bridge`` 86. The worst WC
-setup path of ``bfy_apb_bridge`` is the core reset reaching the ``pclk``
-reset synchronizer under the crossing bound.
+setup path of ``bfy_apb_bridge`` runs from its request register to the
+output ``bridge_regs_req_wdata`` under the 30% output budget.
 
-The layouts of the other four units were not run on C. A layout of
-``bfy_sched`` on B was stopped in global placement when C changed the
-scheduler. ``bfy_lat_mon``, ``bfy_axi_port`` and ``bfy_wdata_path`` are
-above 25,000 cells after synthesis, and they were held back while the full
-design was being synthesized, so that no two large jobs ran at once.
+The layout of ``bfy_wdata_path`` on C was still running. Its first two
+attempts stopped in pin placement, because the unit has 5,440 ports and
+the die at 40% and then 9% utilization had room for 2,632 and 5,432 of
+them, so its core utilization is now 8%. The layouts of the other three
+units were not run on C. A layout of ``bfy_sched`` on B was stopped in
+global placement when C changed the scheduler. ``bfy_sched``,
+``bfy_lat_mon`` and ``bfy_axi_port`` were held back while the full design
+was being synthesized, so that no two jobs above 25,000 cells ran at once.
 
 Feed-throughs
 ~~~~~~~~~~~~~
 
-==================== ============================== ========================= ==== ===== ========
-Unit                 From                           To                        Bits Cells WC (ps)
-==================== ============================== ========================= ==== ===== ========
-``bfy_regs``         ``sched_regs_reseq_busy``      ``regs_port_open``        1    2     75.6
-``bfy_regs``         ``sched_regs_init_done``       ``regs_port_open``        1    1     62.2
-``bfy_rdata_path``   ``sched_issue``                ``rdp_regs_idle``         20   4     207.4
-``bfy_axi_port``     ``regs_port_open``             ``s_axi_arready``         1    2     102.1
-``bfy_axi_port``     ``regs_port_drain``            ``s_axi_arready``         1    3     100.9
-``bfy_axi_port``     ``regs_port_drain``            ``s_axi_awready``         1    3     85.9
-``bfy_axi_port``     ``regs_port_open``             ``s_axi_awready``         1    2     79.0
-``bfy_axi_port``     ``regs_port_open``             ``s_axi_wready``          1    1     53.6
-``bfy_sched``        none
-==================== ============================== ========================= ==== ===== ========
+==================== === ========================= ========================= ==== ===== =======
+Unit                 RTL From                      To                        Bits Cells WC (ps)
+==================== === ========================= ========================= ==== ===== =======
+``bfy_wdata_path``   C   ``cfg_dfi_timing``        ``wdp_port_line_read``    80   12    565.0
+``bfy_wdata_path``   C   ``sched_issue``           ``wdp_port_line_read``    256  12    552.5
+``bfy_wdata_path``   C   ``sched_issue``           ``wdp_port_line_idx``     72   9     401.1
+``bfy_wdata_path``   C   ``sched_issue``           ``wdp_regs_idle``         20   7     301.8
+``bfy_rdata_path``   A   ``sched_issue``           ``rdp_regs_idle``         20   4     207.4
+``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_arready``         1    2     102.1
+``bfy_axi_port``     A   ``regs_port_drain``       ``s_axi_arready``         1    3     100.9
+``bfy_axi_port``     A   ``regs_port_drain``       ``s_axi_awready``         1    3     85.9
+``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_awready``         1    2     79.0
+``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_wready``          1    1     53.6
+``bfy_regs``         C   ``sched_regs_reseq_busy`` ``regs_port_open``        1    2     75.6
+``bfy_regs``         C   ``sched_regs_init_done``  ``regs_port_open``        1    1     62.2
+``bfy_sched``        B   none
+``bfy_apb_bridge``   B   none
+==================== === ========================= ========================= ==== ===== =======
 
 The list comes from ``syn/feedthrough.tcl`` on the synthesized netlist of
-each unit (the RTL of the synthesis table), with the bit pairs counted, the
-logic depth in cells and the WC delay of the worst bit pair before
-placement. In ``bfy_rdata_path`` the 20 bits are the valid flag and command
-of the four phases of the issue bus. A structural search with Yosys on B
-(the forward cone of every input up to the flops, as ``make elab`` does for
-the scheduler) finds the same pairs in these units, no feed-through in
-``bfy_lat_mon`` and ``bfy_apb_bridge``, and two in ``bfy_wdata_path``, from
-``sched_issue`` to ``wdp_regs_idle`` and to ``wdp_port_wstage_take``. That
-search is not part of a target, and it gives no delay.
+each unit, with the bit pairs counted, the largest logic depth in cells and
+the WC delay of the worst bit pair before placement. In ``bfy_rdata_path``
+and for ``wdp_regs_idle`` the 20 bits are the valid flag and command of the
+four phases of the issue bus. The line request of ``bfy_wdata_path``
+(``wdp_port_line_read`` and ``wdp_port_line_idx``) is taken straight from
+the issue bus when the DFI write delays are at their smallest, and it
+depends on ``cfg_dfi_timing`` for that choice. Every pair is bounded as
+listed under Feed-through bounds.
+
+The rows of ``bfy_axi_port`` were measured on A. A structural search with
+Yosys on C, which follows the forward cone of every input up to the flops
+as ``make elab`` does for the scheduler, finds the same port pairs in
+``bfy_axi_port`` and no feed-through in ``bfy_sched``, ``bfy_lat_mon`` and
+``bfy_apb_bridge``. That search runs on whole buses and is not part of a
+target, and it gives no delay.
 
 Not done
 --------
 
-* ``make synth`` of the full design has not been run on A or B.
-* ``bfy_wdata_path`` and ``bfy_lat_mon`` have not been synthesized on A or
-  B.
-* ``make pnr`` has not passed. Only ``bfy_rdata_path`` and ``bfy_regs`` have
-  been routed on A or B.
+* ``make pnr`` has not passed. On C, ``bfy_rdata_path``, ``bfy_regs`` and
+  ``bfy_apb_bridge`` are routed and pass, ``bfy_wdata_path`` was still in
+  the flow, and ``bfy_sched``, ``bfy_lat_mon`` and ``bfy_axi_port`` have
+  not been laid out.
+* ``bfy_sched``, ``bfy_lat_mon`` and ``bfy_axi_port`` have not been
+  synthesized on C with the feed-through bounds.
+* The feed-through list is not made for ``bfy_dmc_top``.
 * The check of the synthesized netlist (one top-level test on the netlist,
   and Icarus from unknown values leaving reset with every control output
   known) has not been written or run.

@@ -100,7 +100,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern | at least 90% | not measured since write staging was removed (listed); 91.2% (207 of 227 cycles, requestor 0, reset parameter set) before, and 199 of 227 cycles (87.7%) against a working copy of the reference model without the staging rule, with the bound calculator not yet updated | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | read data path and register file routed with no negative slack at WC and BC (+764.6 and +814.7 ps WC setup); full design not measured | `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +732.3 ps WC setup after synthesis (timing step run again on the same netlist, see known issues); read data path, register file and APB bridge routed with no negative slack at WC and BC; four units not routed | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 89.9% (425 of 473 points) | `make coverage` |
 | RTL branch coverage | 90% | 98.8% (494 of 500 points) | `make coverage` |
 | Test plan cover points | all | 85 of 85 | `make coverage` |
@@ -112,6 +112,6 @@ are also listed in `dv/known_issues.txt`.
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
-(`make pnr` has routed two of seven units on today's RTL), the full-design
+(`make pnr` has routed three of seven units on today's RTL), the full-design
 synthesis, the netlist check, the line coverage figure, three surviving
 mutants and the area of the write data path's in-flight line queue.
