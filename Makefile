@@ -8,8 +8,19 @@ RTL_F := rtl/bfy_dmc.f
 SVA_F := rtl/bfy_dmc_sva.f
 SCHED_F := rtl/bfy_sched.f
 LINT_VLT := rtl/lint/bfy_lint.vlt
+COVERAGE_DIR := $(BUILD)/cov
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr clean
+# Build the tests with coverage when test and coverage are asked for in one
+# call, so that make coverage reports their data instead of running them
+# again. Put test before coverage, because make coverage then runs nothing
+# and fails on data that is missing or from other sources.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+TEST_COVERAGE := 1
+endif
+endif
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr netlist clean
 
 all: lint elab test
 
@@ -46,10 +57,14 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(PYTHON) scripts/run_unit_tests.py
+	$(PYTHON) scripts/run_unit_tests.py $(if $(TEST_COVERAGE),--coverage-dir $(COVERAGE_DIR))
 
 test-top:
+ifdef TEST_COVERAGE
+	$(PYTHON) scripts/coverage.py --runner top --unit-suites --build-dir $(COVERAGE_DIR)
+else
 	$(PYTHON) dv/run_tests.py
+endif
 
 model:
 	bash dv/murphi/run_models.sh
@@ -70,10 +85,14 @@ synth:
 pnr:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr
 
+# Netlist from make synth: Icarus reset check and the smoke test on Verilator, outside CI
+netlist:
+	$(PYTHON) scripts/netlist_check.py --syn-dir $(abspath $(BUILD))/syn --build-dir $(abspath $(BUILD))/netlist
+
 # Line, branch and cover point coverage over the unit and top-level tests
 coverage:
-	$(PYTHON) scripts/coverage.py
+	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) $(if $(TEST_COVERAGE),--from-tests)
 
 # SymbiYosys proofs of the scheduler at proof size, with their simulation run
 formal:
-	bash dv/formal/run_formal.sh
+	FORMAL_JOBS=$$(nproc) bash dv/formal/run_formal.sh

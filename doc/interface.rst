@@ -324,8 +324,9 @@ burst ends. An INCR burst that crosses a 4 KB boundary, which AXI forbids,
 wraps its beat addresses inside the 4 KB page. If its wrapped beats come
 back to the line of its first beat, the burst is answered like a FIXED
 burst (SLVERR, no DRAM access, W beats consumed). This happens exactly when
-the burst has 256 beats of 16 bytes and bit 4 or bit 5 of its start address
-is set. An exclusive access is performed as a normal access and answered
+the burst has beats of 16 bytes and its length in beats plus bits 5:4 of its
+start address is at least 257 (256 beats with bit 4 or 5 set, 255 beats with
+bit 5 set, or 254 beats with both set). An exclusive access is performed as a normal access and answered
 OKAY. A port returns R beats in AR order and B responses in AW
 order, whatever the IDs. ``rid`` and ``bid`` echo the request's ID.
 
@@ -663,8 +664,19 @@ own delay, and at most one is held this way. Its PREA also waits until
 assumes.
 
 The due-to-REF delay (REF cycle minus due cycle) is kept in ``REF_MAX``. A
-delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``. Each bound covers at most
-one refresh, which holds while every bound is below ``tREFI`` / 4 cycles.
+delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``.
+
+The latency analysis lets each access meet at most one refresh, so a bound
+must not exceed ``tREFI`` div 4 - ``P`` cycles. Here ``P`` is the longest
+time from a due cycle to the end of that refresh's pending time, made up of
+the drain (one RD or WR per other requestor), PREA, ``tRP`` and ``tRFC``.
+Refreshes fall due at least ``tREFI`` div 4 cycles apart, and a refresh
+delays only accesses that start before its pending time ends, so an access
+that finishes within such a bound is done before the next refresh falls due.
+At the reset values ``P`` is 180 cycles and the largest supported bound is
+2,680 cycles (checked by ``make test``). The bound calculator refuses a
+parameter set that would need a larger bound. You can still program a
+larger ``BOUND`` value, but the analysis does not cover it.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
@@ -719,8 +731,8 @@ Resets
        with its ready low.
    * - APB transfer while the core is in reset
      - Completes with PSLVERR, reads zero, writes nothing. This also holds
-       for about two ``pclk`` cycles after ``rst_n`` is released, until the
-       release has reached the APB side. A transfer in flight when the core
+       after ``rst_n`` is released, until the release has reached the APB
+       side (three ``clk`` cycles and about two ``pclk`` cycles). A transfer in flight when the core
        reset is asserted ends with PSLVERR, or normally if the core had
        already answered it.
    * - ``presetn`` asserted

@@ -8,15 +8,28 @@ API
     owner_of(part, bank) -> requestor index, or None when no one owns it
     bank_group(bank), capacity(mask)
     beat_addresses(addr, length, size, burst) -> list of beat byte addresses
+        INCR beats past a 4 KB boundary wrap to the start of the page.
+    revisits_first_line(addr, length, size, burst) -> True for an INCR burst
+        whose wrapped beats leave the first beat's line and come back to it;
+        such a burst is answered like a FIXED burst.
+    burst_response(mask, addr, length, size, burst) -> OKAY for a burst that
+        reaches DRAM, DECERR when its start is out of range, else SLVERR for a
+        burst that makes no DRAM access (FIXED, reserved burst type, beats
+        wider than 16 bytes, WRAP of another length than 2, 4, 8 or 16, INCR
+        back to its first line).
     burst_lines(addr, length, size, burst) -> line addresses in first-touch order
-    beat_lanes(beat_addr, size, first) -> byte lanes of a 16-byte data beat
+    beat_lanes(beat_addr, size) -> byte lanes of a 16-byte data beat
 """
 
 LINE_BYTES = 64
 BEAT_BYTES = 16
+PAGE_BYTES = 4096
 ALLOWED_BANK_COUNTS = (0, 1, 2, 4, 8, 16)
+MAX_SIZE = 4
+WRAP_LENGTHS = (2, 4, 8, 16)
 
-FIXED, INCR, WRAP = 0, 1, 2
+FIXED, INCR, WRAP, RESERVED = 0, 1, 2, 3
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 
 
 def owned_banks(mask):
@@ -67,7 +80,8 @@ def beat_addresses(addr, length, size, burst):
         low = (addr // total) * total
         return [low + (addr - low + nbytes * i) % total for i in range(length)]
     aligned = (addr // nbytes) * nbytes
-    return [addr] + [aligned + nbytes * i for i in range(1, length)]
+    page = addr - addr % PAGE_BYTES
+    return [addr] + [page + (aligned - page + nbytes * i) % PAGE_BYTES for i in range(1, length)]
 
 
 def beat_lanes(beat_addr, size):
@@ -77,6 +91,32 @@ def beat_lanes(beat_addr, size):
     for byte in range(beat_addr, aligned + nbytes):
         lanes.append(byte % BEAT_BYTES)
     return lanes
+
+
+def revisits_first_line(addr, length, size, burst):
+    if burst != INCR:
+        return False
+    first = addr - addr % LINE_BYTES
+    left = False
+    for beat in beat_addresses(addr, length, size, burst):
+        line = beat - beat % LINE_BYTES
+        if line != first:
+            left = True
+        elif left:
+            return True
+    return False
+
+
+def burst_response(mask, addr, length, size, burst):
+    if map_line(mask, addr - addr % LINE_BYTES) is None:
+        return DECERR
+    if burst in (FIXED, RESERVED) or size > MAX_SIZE:
+        return SLVERR
+    if burst == WRAP and length not in WRAP_LENGTHS:
+        return SLVERR
+    if revisits_first_line(addr, length, size, burst):
+        return SLVERR
+    return OKAY
 
 
 def burst_lines(addr, length, size, burst):

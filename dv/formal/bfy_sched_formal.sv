@@ -3,13 +3,10 @@
 module bfy_sched_formal
   import bfy_pkg::*;
   import bfy_formal_pkg::*;
-#(
-    parameter int unsigned REFRESH_INTERVAL = FORMAL_TIMING.t_refi
-) (
+(
     input logic                             clk,
     input logic        [FORMAL_NUM_REQ-1:0] port_sched_acc_valid,
     input bfy_access_t [FORMAL_NUM_REQ-1:0] port_sched_acc,
-    input logic        [FORMAL_NUM_REQ-1:0] port_sched_wstage_valid,
     input logic                             dfi_init_complete,
     input logic                             dfi_train_done
 );
@@ -36,14 +33,6 @@ module bfy_sched_formal
   for (genvar r = 0; r < FORMAL_NUM_REQ; r++) begin : g_row
     e_row_pair :
     assume property (@(posedge clk) port_sched_acc[r].row[ROW_W-1:1] == '0);
-  end
-
-  // The bounded runs shorten tREFI so that a refresh falls due within their depth.
-  bfy_timing_t timing;
-
-  always_comb begin
-    timing = FORMAL_TIMING;
-    timing.t_refi = T_REFI_W'(REFRESH_INTERVAL);
   end
 
   // scheduler outputs
@@ -75,7 +64,7 @@ module bfy_sched_formal
   ) u_sched (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_timing             (timing),
+      .cfg_timing             (FORMAL_TIMING),
       .cfg_mr                 (MR_RESET),
       .cfg_part               (SHARED_PARTITION),
       .cfg_train_en           (1'b0),
@@ -92,7 +81,6 @@ module bfy_sched_formal
       .port_sched_acc_valid   (port_sched_acc_valid),
       .port_sched_acc         (port_sched_acc),
       .sched_port_acc_ready   (sched_port_acc_ready),
-      .port_sched_wstage_valid(port_sched_wstage_valid),
       .sched_issue            (sched_issue),
       .sched_mon_start        (sched_mon_start),
       .dfi_address            (dfi_address),
