@@ -165,19 +165,15 @@ A   Return once from the register and MRS order functions so that every case
 B   Merge the registered start event, the queued refresh PREA and the refresh
     tests
 C   Merge the write path that reads lines from the port buffers
-D   Read write lines from the port buffers at send time and drop the line
-    staging
 === ==========================================================================
 
-``bfy_regs`` and ``bfy_rdata_path`` are the same in A, B and C,
-``bfy_apb_bridge`` and ``bfy_lat_mon`` are the same in B and C, and
-``bfy_axi_port`` and ``bfy_wdata_path`` are the same in D and C.
-``bfy_sched`` lost its write staging input in C, so its figures on B are
-out of date. Today's RTL is C with one more flop in ``bfy_apb_bridge``,
-which takes the core reset into ``pclk`` from a flop of its own (commit
-*Cross the core reset into pclk from a flop of its own instead of the core
-reset net, and move the bridge mutant rows to their lines*), so the figures
-of the bridge and of the full design are on the RTL before that change.
+``bfy_regs`` and ``bfy_rdata_path`` are the same in A, B and C, and
+``bfy_apb_bridge`` is the same in B and C. Today's RTL is C with one more
+flop in ``bfy_apb_bridge``, which takes the core reset into ``pclk`` from a
+flop of its own (commit *Cross the core reset into pclk from a flop of its
+own instead of the core reset net, and move the bridge mutant rows to their
+lines*), so the figures of the bridge and of the full design are on the RTL
+before that change.
 
 Synthesis
 ~~~~~~~~~
@@ -187,19 +183,20 @@ Unit                         RTL Cells   Area    WC setup WC hold BC setup BC ho
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
 ``bfy_dmc_top``              C   569,648 79,246  732.3    35.9    1,349.2  28.3
-``bfy_sched`` (8 requestors) B   44,628  5,348   613.4    64.5    1,295.4  35.1
-``bfy_axi_port``             D   60,488  8,504   988.5    75.4    1,041.6  35.9
-``bfy_wdata_path``           D   11,305  1,472   525.8    72.3    822.1    33.1
+``bfy_sched`` (8 requestors) C   44,482  5,377   651.2    64.5    1,307.8  35.3
+``bfy_axi_port``             C   60,488  8,504   443.1    75.4    496.2    35.9
+``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3
 ``bfy_regs``                 C   8,140   1,016   469.8    56.0    509.7    36.6
 ``bfy_apb_bridge``           B   688     110     1,713.3  63.1    1,831.9  30.8
-``bfy_lat_mon``              n/m n/m     n/m     n/m      n/m     n/m      n/m
+``bfy_lat_mon``              C   26,740  3,527   1,125.6  56.9    1,525.7  39.0
 ============================ === ======= ======= ======== ======= ======== =======
 
-``bfy_lat_mon`` has not been synthesized on B or C. The ``bfy_axi_port``
-and ``bfy_wdata_path`` rows on D were timed before the feed-through bounds
-were added. On A, before the staging was removed, one port had 58,209
-cells (8,301 um2) and +988.7 ps of WC setup slack.
+In ``bfy_regs`` and ``bfy_axi_port`` the worst
+setup path is a feed-through under its 20% bound (``sched_regs_reseq_busy``
+to ``regs_port_open`` and ``regs_port_open`` to ``s_axi_arready``). On A,
+before the staging was removed, one port had 58,209 cells (8,301 um2), and
+on B the scheduler had 44,628 cells and +613.4 ps of WC setup slack.
 
 The full design meets 2,727 ps at both corners after synthesis. Its worst
 WC setup path runs from the AXI input ``axi1_awsize`` through the burst
@@ -268,14 +265,15 @@ Unit                 RTL From                      To                        Bit
 ``bfy_wdata_path``   C   ``sched_issue``           ``wdp_port_line_idx``     72   9     401.1
 ``bfy_wdata_path``   C   ``sched_issue``           ``wdp_regs_idle``         20   7     301.8
 ``bfy_rdata_path``   A   ``sched_issue``           ``rdp_regs_idle``         20   4     207.4
-``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_arready``         1    2     102.1
-``bfy_axi_port``     A   ``regs_port_drain``       ``s_axi_arready``         1    3     100.9
-``bfy_axi_port``     A   ``regs_port_drain``       ``s_axi_awready``         1    3     85.9
-``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_awready``         1    2     79.0
-``bfy_axi_port``     A   ``regs_port_open``        ``s_axi_wready``          1    1     53.6
+``bfy_axi_port``     C   ``regs_port_open``        ``s_axi_arready``         1    2     102.3
+``bfy_axi_port``     C   ``regs_port_drain``       ``s_axi_arready``         1    3     100.6
+``bfy_axi_port``     C   ``regs_port_drain``       ``s_axi_awready``         1    3     86.6
+``bfy_axi_port``     C   ``regs_port_open``        ``s_axi_awready``         1    2     78.2
+``bfy_axi_port``     C   ``regs_port_open``        ``s_axi_wready``          1    1     53.8
 ``bfy_regs``         C   ``sched_regs_reseq_busy`` ``regs_port_open``        1    2     75.6
 ``bfy_regs``         C   ``sched_regs_init_done``  ``regs_port_open``        1    1     62.2
-``bfy_sched``        B   none
+``bfy_sched``        C   none
+``bfy_lat_mon``      C   none
 ``bfy_apb_bridge``   B   none
 ==================== === ========================= ========================= ==== ===== =======
 
@@ -289,11 +287,11 @@ the issue bus when the DFI write delays are at their smallest, and it
 depends on ``cfg_dfi_timing`` for that choice. Every pair is bounded as
 listed under Feed-through bounds.
 
-The rows of ``bfy_axi_port`` were measured on A. A structural search with
-Yosys on C, which follows the forward cone of every input up to the flops
-as ``make elab`` does for the scheduler, finds the same port pairs in
-``bfy_axi_port`` and no feed-through in ``bfy_sched``, ``bfy_lat_mon`` and
-``bfy_apb_bridge``. That search runs on whole buses and is not part of a
+A structural search with Yosys on C, which follows the forward cone of
+every input up to the flops as ``make elab`` does for the scheduler, finds
+the same pairs of ports in every unit. It also names ``cfg_dfi_timing`` to
+``wdp_port_line_idx``, which the search on single bits does not find, so
+that pair comes from following whole buses. This search is not part of a
 target, and it gives no delay.
 
 Not done
@@ -305,8 +303,6 @@ Not done
   in the flow, and ``bfy_sched``, ``bfy_lat_mon`` and ``bfy_axi_port`` have
   not been laid out.
 * ``make synth`` of the full design has not been run on today's RTL.
-* ``bfy_sched``, ``bfy_lat_mon`` and ``bfy_axi_port`` have not been
-  synthesized on C with the feed-through bounds.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 
