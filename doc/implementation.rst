@@ -165,15 +165,15 @@ A   Return once from the register and MRS order functions so that every case
 B   Merge the registered start event, the queued refresh PREA and the refresh
     tests
 C   Merge the write path that reads lines from the port buffers
+D   Cross the core reset into pclk from a flop of its own instead of the core
+    reset net, and move the bridge mutant rows to their lines
 === ==========================================================================
 
-``bfy_regs`` and ``bfy_rdata_path`` are the same in A, B and C, and
-``bfy_apb_bridge`` is the same in B and C. Today's RTL is C with one more
-flop in ``bfy_apb_bridge``, which takes the core reset into ``pclk`` from a
-flop of its own (commit *Cross the core reset into pclk from a flop of its
-own instead of the core reset net, and move the bridge mutant rows to their
-lines*), so the figures of the bridge and of the full design are on the RTL
-before that change.
+D is today's RTL. It differs from C only by one flop in
+``bfy_apb_bridge``, which takes the core reset into ``pclk`` from a flop of
+its own, so the figures of every other unit on C hold for D, and the full
+design was synthesized on C. ``bfy_regs`` and ``bfy_rdata_path`` are the
+same in A, B, C and D.
 
 Synthesis
 ~~~~~~~~~
@@ -188,7 +188,7 @@ Unit                         RTL Cells   Area    WC setup WC hold BC setup BC ho
 ``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3
 ``bfy_regs``                 C   8,140   1,016   469.8    56.0    509.7    36.6
-``bfy_apb_bridge``           B   688     110     1,713.3  63.1    1,831.9  30.8
+``bfy_apb_bridge``           D   693     111     1,793.7  63.1    1,857.5  30.8
 ``bfy_lat_mon``              C   26,740  3,527   1,125.6  56.9    1,525.7  39.0
 ============================ === ======= ======= ======== ======= ======== =======
 
@@ -229,10 +229,10 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 =================== === ====== === ======== ======= ======== ======= ====== =====
 ``bfy_rdata_path``  A   yes    0   764.6    40.3    941.6    25.5    14,991 1,897
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
-``bfy_apb_bridge``  B   yes    0   1,655.5  6.0     1,792.8  25.7    1,256  141
-``bfy_wdata_path``  C   n/m
+``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
+``bfy_wdata_path``  D   n/m
 ``bfy_sched``       -   no
-``bfy_lat_mon``     -   no
+``bfy_lat_mon``     D   n/m
 ``bfy_axi_port``    -   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
@@ -241,18 +241,25 @@ buffers, clock tree, hold buffers and tap cells and without fill. The units
 marked yes pass ``make pnr``: every net is routed, the router reports no
 DRC violation, and no slack is negative at either corner.
 ``bfy_rdata_path`` carries the 3,184 hold buffers described under Input
-hold, ``bfy_regs`` needed 74 and ``bfy_apb_bridge`` 86. The worst WC
-setup path of ``bfy_apb_bridge`` runs from its request register to the
-output ``bridge_regs_req_wdata`` under the 30% output budget.
+hold, ``bfy_regs`` needed 74 and ``bfy_apb_bridge`` 88. The worst WC hold
+slack of ``bfy_apb_bridge`` (0.8 ps) is a removal check from ``rst_n``,
+and its worst WC setup path runs from its request register to the output
+``bridge_regs_req_wdata`` under the 30% output budget.
 
-The layout of ``bfy_wdata_path`` on C was still running. Its first two
-attempts stopped in pin placement, because the unit has 5,440 ports and
-the die at 40% and then 9% utilization had room for 2,632 and 5,432 of
-them, so its core utilization is now 8%. The layouts of the other three
-units were not run on C. A layout of ``bfy_sched`` on B was stopped in
-global placement when C changed the scheduler. ``bfy_sched``,
-``bfy_lat_mon`` and ``bfy_axi_port`` were held back while the full design
-was being synthesized, so that no two jobs above 25,000 cells ran at once.
+The layout of ``bfy_wdata_path`` on D was still running, past clock tree
+synthesis. Its clock tree step found 1,847 hold endpoints (worst
+-256.5 ps, a removal check from ``rst_n``) and inserted 4,485 hold
+buffers, 16.3% of the unit's area. The last endpoint it repaired was a
+``dfi_wrdata`` flop, which takes its line straight from the port inputs.
+Its first two
+attempts stopped in pin placement, because the unit has 5,440 ports and the
+die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
+so its core utilization is now 8%. The layout of ``bfy_lat_mon`` on D was
+started last and was still running. ``bfy_sched`` and ``bfy_axi_port`` have
+not been laid out on D. A layout of ``bfy_sched`` on B was stopped in
+global placement when C changed the scheduler, and the two were held back
+while the full design was being synthesized, so that no two jobs above
+25,000 cells ran at once.
 
 Feed-throughs
 ~~~~~~~~~~~~~
@@ -274,7 +281,7 @@ Unit                 RTL From                      To                        Bit
 ``bfy_regs``         C   ``sched_regs_init_done``  ``regs_port_open``        1    1     62.2
 ``bfy_sched``        C   none
 ``bfy_lat_mon``      C   none
-``bfy_apb_bridge``   B   none
+``bfy_apb_bridge``   D   none
 ==================== === ========================= ========================= ==== ===== =======
 
 The list comes from ``syn/feedthrough.tcl`` on the synthesized netlist of
@@ -297,12 +304,12 @@ target, and it gives no delay.
 Not done
 --------
 
-* ``make pnr`` has not passed. On today's RTL only ``bfy_rdata_path`` and
-  ``bfy_regs`` are routed and pass. ``bfy_apb_bridge`` passed on C and has
-  not been laid out again with its new flop, ``bfy_wdata_path`` was still
-  in the flow, and ``bfy_sched``, ``bfy_lat_mon`` and ``bfy_axi_port`` have
-  not been laid out.
-* ``make synth`` of the full design has not been run on today's RTL.
+* ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs`` and
+  ``bfy_apb_bridge`` are routed and pass, ``bfy_wdata_path`` and
+  ``bfy_lat_mon`` were still in the flow, and ``bfy_sched`` and
+  ``bfy_axi_port`` have not been laid out.
+* ``make synth`` of the full design has not been run on D, which adds one
+  flop to the bridge.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 

@@ -115,7 +115,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 89.4%, 87.3%, 88.3%, 89.1%, 90.6%, 86.0%, 90.7%, 89.1% (203 of 227 to 246 of 276 cycles, reset parameter set); six requestors below the target (listed) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +732.3 ps WC setup after synthesis, on the RTL of the write path merge (timing step run again on the same netlist, listed); read data path and register file routed with no negative slack at WC and BC; five units not routed on today's RTL | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +732.3 ps WC setup after synthesis, on the RTL of the write path merge (timing step run again on the same netlist, listed); read data path, register file and APB bridge routed with no negative slack at WC and BC; four units not routed on today's RTL | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (473 of 473 points), RTL before the write path merge | `make test coverage` |
 | RTL branch coverage | 90% | 98.8% (494 of 500 points), same run | `make test coverage` |
 | Test plan cover points | all | 85 of 85, same run | `make test coverage` |
@@ -127,7 +127,7 @@ are also listed in `dv/known_issues.txt`.
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The main open items are
 the unproved bounded progress in `make formal`, the layout
-(`make pnr` has routed two of seven units on today's RTL), the full-design
+(`make pnr` has routed three of seven units on today's RTL), the full-design
 synthesis, the netlist check, the duration of the test command, the area of
 the write data path's in-flight line queue and the closed-write bound
 tightness of six requestors.
