@@ -135,9 +135,9 @@ tree synthesis the capturing flops sit down the propagated tree. In the
 routed read data path the insertion delay is 146.7 to 167.2 ps at WC and
 82.7 to 96.5 ps at BC. An input that goes straight into a flop therefore
 needs hold buffers for about the insertion delay less 50 ps, and the WC
-corner needs the most. ``bfy_rdata_path`` registers all 512 bits of ``dfi_rddata`` at
-its input, and the clock tree step found 698 endpoints with hold
-violations (worst -143.8 ps). The resizer inserted 3,184 hold buffers
+corner needs the most. ``bfy_rdata_path`` registers all 512 bits of
+``dfi_rddata`` at its input, and the clock tree step found 698 endpoints
+with hold violations (worst -143.8 ps). The resizer inserted 3,184 hold buffers
 (3,183 ``BUFx2_ASAP7_75t_R`` and one ``BUFx8_ASAP7_75t_R``), about five per
 input bit, which is 232.2 um2 or 15% of the unit's synthesized area. With
 the default limit it stopped at 2,365 buffers with -76.4 ps left.
