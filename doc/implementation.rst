@@ -3,7 +3,7 @@ Butterfly-DMC implementation
 
 Butterfly-DMC is implemented on ASAP7 with the stock OpenROAD flow scripts
 at 366.7 MHz (``clk`` at 2,727 ps). The full design is far above 40,000
-cells (one port alone synthesizes to 58,209), so it is synthesized and timed
+cells (one port alone synthesizes to 60,488), so it is synthesized and timed
 as a whole and laid out unit by unit. Every unit is laid out from one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). A unit's own file in ``syn/units/`` sets only its
