@@ -140,7 +140,10 @@ corner needs the most. ``bfy_rdata_path`` registers all 512 bits of
 with hold violations (worst -143.8 ps). The resizer inserted 3,184 hold buffers
 (3,183 ``BUFx2_ASAP7_75t_R`` and one ``BUFx8_ASAP7_75t_R``), about five per
 input bit, which is 232.2 um2 or 15% of the unit's synthesized area. With
-the default limit it stopped at 2,365 buffers with -76.4 ps left.
+the default limit it stopped at 2,365 buffers with -76.4 ps left. The
+counts and the worst slacks come from the clock tree step of ``make pnr``.
+The cell mix, the area and the insertion delays were read from the routed
+unit with OpenSTA by hand, which no target does.
 
 Results
 -------
