@@ -78,6 +78,7 @@ command fails when any of them does.
 | `make model` | Murphi models (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full design on ASAP7, timed at WC and BC (outside CI) |
 | `make pnr` | OpenROAD flow layout of every unit on ASAP7, one unit at a time (outside CI) |
+| `make netlist` | Icarus from unknown values on the `make synth` netlist, then `test_smoke` on the same netlist in Verilator with the platform's cell models (outside CI) |
 
 When `test` and `coverage` are given in one call, `make test` builds the
 RTL testbenches with coverage into `build/cov`, and `make coverage` only
@@ -95,7 +96,9 @@ Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
 installs the system and Python packages and fails when one of the
 preinstalled tools is missing. `python3 dv/run_tests.py --long` also runs
 the initialization with the power-up waits at their reset values, which
-takes about 263,000 cycles and stays outside CI.
+takes about 263,000 cycles and stays outside CI. `make model` needs the
+Debian package `rumur`, and `make synth`, `make pnr` and `make netlist` need
+the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog.
 
 The design is laid out unit by unit. The full design is far above 40,000
 cells (one AXI port alone synthesizes to about 60,000), which is past the
@@ -126,9 +129,10 @@ are also listed in `dv/known_issues.txt`.
 ## Known issues
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
-features not yet built, with the reason for each. The main open items are
-the unproved bounded progress in `make formal`, the layout
-(`make pnr` has routed three of seven units on today's RTL), the full-design
-synthesis, the netlist check, the duration of the test command, the area of
-the write data path's in-flight line queue and the closed-write bound
-tightness of two requestors.
+features not yet built, with the reason for each. The open items are the
+layout (`make pnr` has not routed every unit on today's RTL, and
+`bfy_axi_port` at about 60,000 cells has not been laid out), the full-design
+synthesis (met at 2,727 ps only after a rerun of its timing step), the
+netlist check (the top-level test has not run on the netlist), the time of
+the test command, and the closed-write bound tightness of requestors 1
+and 5.
