@@ -199,8 +199,8 @@ Reading write lines from the port buffers instead of copying them took
 ``bfy_wdata_path`` from 75,016 cells (10,114 um2, the 20-line copy queue)
 to 11,305 cells (1,472 um2), and one ``bfy_axi_port`` from 58,209 cells
 (8,301 um2) to 60,488 cells (8,504 um2), both with
-``syn/run_flow.sh synth``. The port grew by its buffer read port's output
-to the write path, while the write path lost 11,580 bits of flops.
+``syn/run_flow.sh synth``. The cause of the port's growth has not been
+analysed.
 
 In ``bfy_regs`` and ``bfy_axi_port`` the worst
 setup path is a feed-through under its 20% bound (``sched_regs_reseq_busy``
