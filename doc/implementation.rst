@@ -241,7 +241,7 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
 ``bfy_wdata_path``  D   n/m
-``bfy_sched``       -   no
+``bfy_sched``       D   no
 ``bfy_lat_mon``     D   n/m
 ``bfy_axi_port``    -   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
@@ -265,11 +265,18 @@ Its first two
 attempts stopped in pin placement, because the unit has 5,440 ports and the
 die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
 so its core utilization is now 8%. The layout of ``bfy_lat_mon`` on D was
-started last and was still running. ``bfy_sched`` and ``bfy_axi_port`` have
-not been laid out on D. A layout of ``bfy_sched`` on B was stopped in
-global placement when C changed the scheduler, and the two were held back
-while the full design was being synthesized, so that no two jobs above
-25,000 cells ran at once.
+started last and was still running. ``bfy_axi_port`` has not been laid
+out. A layout of ``bfy_sched`` on B was stopped in global placement when C
+changed the scheduler.
+
+A layout of ``bfy_sched`` on D reached detailed routing. After global
+routing it had +14.2 ps of WC setup slack, on the path from the input
+``regs_sched_init_start`` (under its 30% input budget) into the rank timers,
++326.0 ps from register to register, a minimum clock period of 2,712.9 ps
+and no hold violation (``5_global_route.rpt``). Its detailed routing was
+ended by the machine's out-of-memory killer at 60% of the first iteration
+(12.6 GB, 10,011 violations still open), while two other layouts ran beside
+it, so it has no routed figure.
 
 Feed-throughs
 ~~~~~~~~~~~~~
