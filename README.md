@@ -92,8 +92,7 @@ Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME, each time with
-other jobs on the machine, so the figures are upper bounds rather than
-idle-machine figures. On 8 CPUs, with a load average of 20 to 40 from other
+other jobs on the machine, never on an idle one. On 8 CPUs, with a load average of 20 to 40 from other
 builds, the whole test command took 1,543 s. On 2 CPUs (`taskset -c 0,1`,
 with layout runs on the other six), it took 2,778 s, split as below. The
 split is read from the log at 10 s resolution.
