@@ -240,7 +240,7 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_rdata_path``  A   yes    0   764.6    40.3    941.6    25.5    14,991 1,897
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
-``bfy_wdata_path``  D   n/m
+``bfy_wdata_path``  D   yes    0   44.3     68.7    606.2    26.6    24,178 2,332
 ``bfy_sched``       D   no
 ``bfy_lat_mon``     D   n/m
 ``bfy_axi_port``    -   no
@@ -256,8 +256,8 @@ slack of ``bfy_apb_bridge`` (0.8 ps) is a removal check from ``rst_n``,
 and its worst WC setup path runs from its request register to the output
 ``bridge_regs_req_wdata`` under the 30% output budget.
 
-The layout of ``bfy_wdata_path`` on D was still running, past clock tree
-synthesis. Its clock tree step found 1,847 hold endpoints (worst
+``bfy_wdata_path`` on D passes ``make pnr`` too. It carries 10,462 timing
+repair buffers after routing (``6_report.json``). Its clock tree step found 1,847 hold endpoints (worst
 -256.5 ps, a removal check from ``rst_n``) and inserted 4,485 hold
 buffers, 16.3% of the unit's area. The last endpoint it repaired was a
 ``dfi_wrdata`` flop, which takes its line straight from the port inputs.
