@@ -92,19 +92,20 @@ Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME, each time with
-other jobs on the machine, never on an idle one. On 8 CPUs, with a load average of 20 to 40 from other
-builds, the whole test command took 1,543 s. On 2 CPUs (`taskset -c 0,1`,
-with layout runs on the other six), it took 2,778 s, split as below. The
-split is read from the log at 10 s resolution.
+other jobs on the machine, never on an idle one. On 2 CPUs (`taskset -c
+0,1`, with layout runs on the other six) the whole test command took
+3,077 s on the final RTL and testbench, split as below. An earlier run on
+all 8 CPUs, before the last bound calculator and test changes and with a
+load average of 20 to 40 from other builds, took 1,543 s.
 
 | Target, 2 CPUs | Time |
 |---|---|
-| `make lint` and `make elab`, with the package installation | 30 s |
-| `make test` (unit runners, built with coverage) | 365 s |
-| `make test` (top level, its build and the pytest suites) | 772 s |
-| `make coverage` (from the test data) | 10 s |
-| `make formal` | 241 s |
-| `make mutants` (30 rows, 4 eqy proofs) | 1,355 s |
+| Package installation, `make lint` and `make elab` | 34 s |
+| `make test`, unit runners built with coverage | 306 s |
+| `make test`, top level with its build and the pytest suites | 1,041 s |
+| `make coverage`, from the test data | 3 s |
+| `make formal` | 216 s |
+| `make mutants`, 30 rows with 4 eqy proofs | 1,477 s |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
