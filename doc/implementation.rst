@@ -242,7 +242,7 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
 ``bfy_wdata_path``  D   yes    0   44.3     68.7    606.2    26.6    24,178 2,332
 ``bfy_sched``       D   no
-``bfy_lat_mon``     D   n/m
+``bfy_lat_mon``     D   yes    0   832.9    84.2    1,402.0  38.1    30,453 3,800
 ``bfy_axi_port``    -   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
@@ -264,9 +264,9 @@ buffers, 16.3% of the unit's area. The last endpoint it repaired was a
 Its first two
 attempts stopped in pin placement, because the unit has 5,440 ports and the
 die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
-so its core utilization is now 8%. The layout of ``bfy_lat_mon`` on D was
-started last and was still running. ``bfy_axi_port`` has not been laid
-out. A layout of ``bfy_sched`` on B was stopped in global placement when C
+so its core utilization is now 8%. ``bfy_lat_mon`` on D passes ``make pnr``
+as well, with 2,637 timing repair buffers after routing. ``bfy_axi_port``
+has not been laid out. A layout of ``bfy_sched`` on B was stopped in global placement when C
 changed the scheduler.
 
 A layout of ``bfy_sched`` on D reached detailed routing. After global
@@ -321,10 +321,10 @@ target, and it gives no delay.
 Not done
 --------
 
-* ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs`` and
-  ``bfy_apb_bridge`` are routed and pass, ``bfy_wdata_path`` and
-  ``bfy_lat_mon`` were still in the flow, and ``bfy_sched`` and
-  ``bfy_axi_port`` have not been laid out.
+* ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs``,
+  ``bfy_apb_bridge``, ``bfy_wdata_path`` and ``bfy_lat_mon`` are routed and
+  pass. The ``bfy_sched`` layout was ended in detailed routing by the
+  out-of-memory killer, and ``bfy_axi_port`` has not been laid out.
 * ``make synth`` of the full design has not been run on D, which adds one
   flop to the bridge.
 * The feed-through list is not made for ``bfy_dmc_top``.
