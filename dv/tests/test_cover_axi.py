@@ -328,33 +328,27 @@ async def carry_on(env, port, page, rng, before):
     return problems
 
 
-@cocotb.test()
-async def test_incr_page_revisit(dut):
-    """A 256-beat INCR burst of 16-byte beats with bit 4 or 5 of its start set is answered like a FIXED burst."""
+async def run_revisits(dut, seed, bank, row, cases):
     env = await setup(dut, "ddr4_2933_jedec")
-    rng = random.Random(303)
+    rng = random.Random(seed)
     port = 4
-    page = line_addr(env, port, 0, row=17, col=0)
+    page = line_addr(env, port, bank, row=row, col=0)
     before = pattern(rng, 4096)
     assert (await env.axi[port].write(page, before)).resp == AxiResp.OKAY
 
-    problems = await check_revisits(env, port, page, [(0x10, 256), (0x2C, 256), (0x3F, 256)])
+    problems = await check_revisits(env, port, page, cases)
     problems += await carry_on(env, port, page, rng, before)
     assert not problems, "\n".join(problems)
     await env.final_checks()
+
+
+@cocotb.test()
+async def test_incr_page_revisit(dut):
+    """A 256-beat INCR burst of 16-byte beats with bit 4 or 5 of its start set is answered like a FIXED burst."""
+    await run_revisits(dut, 303, 0, 17, [(0x10, 256), (0x2C, 256), (0x3F, 256)])
 
 
 @cocotb.test()
 async def test_incr_page_revisit_short(dut):
     """INCR bursts of 254 and 255 beats of 16 bytes whose wrapped beats reach their first line again."""
-    env = await setup(dut, "ddr4_2933_jedec")
-    rng = random.Random(304)
-    port = 4
-    page = line_addr(env, port, 1, row=18, col=0)
-    before = pattern(rng, 4096)
-    assert (await env.axi[port].write(page, before)).resp == AxiResp.OKAY
-
-    problems = await check_revisits(env, port, page, [(0x20, 255), (0x30, 255), (0x30, 254)])
-    problems += await carry_on(env, port, page, rng, before)
-    assert not problems, "\n".join(problems)
-    await env.final_checks()
+    await run_revisits(dut, 304, 1, 18, [(0x20, 255), (0x30, 255), (0x30, 254)])
