@@ -2,6 +2,7 @@
 """Run every unit testbench runner and the register header check."""
 
 import argparse
+import importlib.util
 import os
 import subprocess
 import sys
@@ -22,26 +23,24 @@ RUNNERS = [
     "dv/unit/regs_header/run_header_check.py",
 ]
 
-# Runner names of scripts/coverage.py, for the runners that build RTL
-COVERAGE_NAMES = {
-    "dv/unit/sched/run_sched_tests.py": "sched",
-    "dv/unit/arbiter/run_arbiter_tests.py": "arbiter",
-    "dv/unit/refresh/run_refresh_tests.py": "refresh",
-    "dv/unit/port/run_port_tests.py": "port",
-    "dv/unit/datapath/run_datapath_tests.py": "datapath",
-    "dv/unit/apb/run_apb_tests.py": "apb",
-}
+
+def coverage_names() -> dict[str, str]:
+    """Runner names of the coverage script by runner path, for the runners that build RTL"""
+    spec = importlib.util.spec_from_file_location("rtl_coverage", ROOT / "scripts" / "coverage.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return {path: name for name, path in module.RUNNERS.items()}
 
 
-def run_runner(runner: str, coverage_dir: Path | None) -> tuple[str, int, str]:
+def run_runner(runner: str, coverage_dir: Path | None, names: dict[str, str]) -> tuple[str, int, str]:
     path = ROOT / runner
     if not path.exists():
         return runner, -1, f"== unit: {runner} is missing\n"
     command = [sys.executable, str(path)]
 
     # Build with coverage through the coverage script, so that make coverage can use the data.
-    if coverage_dir and runner in COVERAGE_NAMES:
-        command = [sys.executable, str(ROOT / "scripts" / "coverage.py"), "--runner", COVERAGE_NAMES[runner],
+    if coverage_dir and runner in names:
+        command = [sys.executable, str(ROOT / "scripts" / "coverage.py"), "--runner", names[runner],
                    "--build-dir", str(coverage_dir)]
     result = subprocess.run(command, cwd=ROOT, text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     return runner, result.returncode, result.stdout
@@ -54,6 +53,7 @@ def main() -> int:
     args = parser.parse_args()
     coverage_dir = args.coverage_dir.resolve() if args.coverage_dir else None
 
+    names = coverage_names()
     passed = 0
     failed = 0
     broken = []
@@ -61,7 +61,7 @@ def main() -> int:
     mode = f", with coverage into {os.path.relpath(coverage_dir, ROOT)}" if coverage_dir else ""
     print(f"== unit: {len(RUNNERS)} runners, {jobs} at a time{mode}", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for runner, returncode, output in pool.map(lambda name: run_runner(name, coverage_dir), RUNNERS):
+        for runner, returncode, output in pool.map(lambda name: run_runner(name, coverage_dir, names), RUNNERS):
             print(f"== unit: {runner}", flush=True)
             print(output, end="", flush=True)
             counts = known_issues.last_summary(output)
