@@ -22,6 +22,8 @@ INIT_MRS_ORDER = (3, 6, 5, 4, 2, 1, 0)
 CMD_NAMES = {0: "NOP", 1: "ACT", 2: "RD", 3: "WR", 4: "PRE", 5: "PREA", 6: "REF", 7: "MRS", 8: "ZQCL"}
 CMD_CODES = {name: code for code, name in CMD_NAMES.items()}
 MAINT_CMDS = ("MRS", "ZQCL", "PREA", "REF")
+FLAG_LABELS = {"own": "bus ownership", "pending": "refresh pending", "owed": "refresh owed",
+               "reseq_busy": "RESEQ_BUSY"}
 CLOCK_NS = 10
 
 # Field order of the timing struct, first field in the high bits
@@ -104,7 +106,7 @@ class RefreshEnv:
     directly, and the harness places commands as the arbiter does.
     """
 
-    def __init__(self, dut, timing, mr, seed, train_en=False):
+    def __init__(self, dut, timing, mr, seed, train_en=False, phy_init_delay=6):
         self.dut = dut
         self.timing = dict(timing)
         self.mr = list(mr)
@@ -118,7 +120,7 @@ class RefreshEnv:
         self.bank_windows = []
         self.fifo_rate = 0.0
         self.fifo_offers = {}
-        self.phy_init_delay = 6
+        self.phy_init_delay = phy_init_delay
         self.phy_train_delay = 9
         self.init_run = 0
         self.train_run = 0
@@ -457,7 +459,8 @@ def expect_run(env, t0, last, reseqs):
     return result
 
 
-def check_run(env, t0, last, reseqs=()):
+async def run_and_check(env, t0, last, reseqs=()):
+    await env.run_to(last)
     expected = expect_run(env, t0, last, list(reseqs))
     trace = env.trace
     window = set(range(t0, last + 1))
@@ -466,24 +469,17 @@ def check_run(env, t0, last, reseqs=()):
     want = [command for command in expected["commands"] if command[0] <= last]
     assert seen == want, f"maintenance commands\n seen     {seen}\n expected {want}"
 
-    own = env.high_cycles("own", t0, last)
-    assert own == expected["own"] & window, \
-        f"bus ownership differs in cycles {sorted(own ^ (expected['own'] & window))[:8]}"
-    pending = env.high_cycles("pending", t0, last)
-    assert pending == expected["pending"] & window, \
-        f"refresh pending differs in cycles {sorted(pending ^ (expected['pending'] & window))[:8]}"
+    for name, label in FLAG_LABELS.items():
+        high = env.high_cycles(name, t0, last)
+        want = expected[name] & window
+        assert high == want, f"{label} differs in cycles {sorted(high ^ want)[:8]}"
     status = env.high_cycles("status_pending", t0, last)
-    assert status == pending, "STATUS.REF_PENDING differs from the generators' pending flag"
+    assert status == env.high_cycles("pending", t0, last), \
+        "STATUS.REF_PENDING differs from the generators' pending flag"
     # every refresh, a queued one too, pulses in the cycle before its due cycle
     early = env.high_cycles("due_early", t0, last)
     want_early = {due - 1 for due in expected["dues"]} & window
     assert early == want_early, f"early due pulses {sorted(early)}, expected {sorted(want_early)}"
-    owed = env.high_cycles("owed", t0, last)
-    assert owed == expected["owed"] & window, \
-        f"refresh owed differs in cycles {sorted(owed ^ (expected['owed'] & window))[:8]}"
-    reseq = env.high_cycles("reseq_busy", t0, last)
-    assert reseq == expected["reseq_busy"] & window, \
-        f"RESEQ_BUSY differs in cycles {sorted(reseq ^ (expected['reseq_busy'] & window))[:8]}"
 
     done = [(c, trace[c]["ref_delay"]) for c in range(t0, last + 1) if trace[c]["ref_done"]]
     refs = [ref for ref in expected["refs"] if ref[0] <= last]
@@ -512,6 +508,14 @@ def due_cycle(env, t0, k):
     return t0 + ceil4(k * env.timing["tREFI"])
 
 
+async def initialized_env(dut, case, **options):
+    """Start the testbench on a parameter set and check a first initialization."""
+    env = RefreshEnv(dut, *case, seed(), **options)
+    await env.start()
+    start, done = await env.init()
+    return env, check_init(env, start, done)
+
+
 @cocotb.test(timeout_time=40, timeout_unit="us")
 async def test_init_sequence(dut):
     """Initialization order and every wait, no training."""
@@ -528,8 +532,7 @@ async def test_init_sequence(dut):
     env.pulse(env.cycle + 20, "reseq", mrs=True)
     start, done = await env.init(when=env.cycle + 5)
     t0 = check_init(env, start, done)
-    await env.run_to(t0 + 20)
-    check_run(env, t0, t0 + 20)
+    await run_and_check(env, t0, t0 + 20)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="us")
@@ -545,31 +548,22 @@ async def test_init_short_set(dut):
 @cocotb.test(timeout_time=40, timeout_unit="us")
 async def test_init_training_dllk(dut):
     """Waits that are no multiple of four, tDLLK ending the wait, training handshake."""
-    env = RefreshEnv(dut, *odd_timing(), seed(), train_en=True)
-    env.phy_init_delay = 1
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, odd_timing(), train_en=True, phy_init_delay=1)
     assert env.trace[t0 - 1]["train_start"], "training did not run"
-    await env.run_to(t0 + 10)
-    check_run(env, t0, t0 + 10)
+    await run_and_check(env, t0, t0 + 10)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_refresh_schedule(dut):
     """Four refreshes with short drains, late PRE flags and random FIFO offers."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, unit_timing())
     env.fifo_rate = 0.3
     for k in range(1, 5):
         due = due_cycle(env, t0, k)
         env.busy_windows.append(Window(due, due + env.rng.randrange(0, 12), 1 << env.rng.randrange(NUM_REQ)))
         env.bank_windows.append(Window(due, due + env.rng.randrange(0, 25), 1 << env.rng.randrange(NUM_BANK)))
     last = due_cycle(env, t0, 4) + 60
-    await env.run_to(last)
-    expected = check_run(env, t0, last)
+    expected = await run_and_check(env, t0, last)
     for job in expected["jobs"]:
         assert job["ref"] == after(job["prea"], env.timing["tRP"])
         assert 4 * (job["ref"] - job["prea"]) >= env.timing["tRP"]
@@ -583,16 +577,12 @@ async def test_refresh_schedule(dut):
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def test_late_ref_keeps_schedule(dut):
     """A long drain delays one REF and leaves the next due cycle where it was."""
-    env = RefreshEnv(dut, *odd_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, odd_timing())
     first_due = due_cycle(env, t0, 1)
     hold = 400
     env.busy_windows.append(Window(first_due, first_due + hold, 0b1010))
     last = due_cycle(env, t0, 2) + 60
-    await env.run_to(last)
-    expected = check_run(env, t0, last)
+    expected = await run_and_check(env, t0, last)
     late, on_time = expected["jobs"][0], expected["jobs"][1]
     assert late["prea"] > first_due + hold, "PREA did not wait for the busy generators"
     assert on_time["due"] == due_cycle(env, t0, 2), "the late REF moved the next due cycle"
@@ -603,18 +593,14 @@ async def test_late_ref_keeps_schedule(dut):
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def test_drain_waits_for_pre_flags(dut):
     """PREA waits for every bank's PRE flag, while FIFO commands issue until the bus is taken."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, unit_timing())
     due = due_cycle(env, t0, 1)
     env.fifo_rate = 0.6
     env.busy_windows.append(Window(due, due + 5, 0b1))
     env.bank_windows.append(Window(due, due + 40, 1 << 5))
     env.bank_windows.append(Window(due + 20, due + 33, 1 << 12))
     last = due + 120
-    await env.run_to(last)
-    expected = check_run(env, t0, last)
+    expected = await run_and_check(env, t0, last)
     job = expected["jobs"][0]
     assert job["prea"] - 1 > due + 40, "PREA placed while a bank forbade PRE"
     placed_in_drain = [c for c in range(due, job["quiet"] + 1) if env.trace[c]["placed"]]
@@ -624,16 +610,12 @@ async def test_drain_waits_for_pre_flags(dut):
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_refresh_queued_due(dut):
     """A drain longer than tREFI leaves a second refresh due, served next with its own delay."""
-    env = RefreshEnv(dut, *odd_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, odd_timing())
     first_due = due_cycle(env, t0, 1)
     second_due = due_cycle(env, t0, 2)
     env.busy_windows.append(Window(first_due, second_due + 30, 0b100))
     last = second_due + 150
-    await env.run_to(last)
-    expected = check_run(env, t0, last)
+    expected = await run_and_check(env, t0, last)
     refs = [job for job in expected["jobs"] if job["kind"] == "ref"]
     assert len(refs) == 2 and refs[1]["prea"] == refs[0]["end"], \
         "the queued PREA is not at the first phase-0 clock at or after REF + tRFC"
@@ -644,10 +626,7 @@ async def test_refresh_queued_due(dut):
 
 
 async def reseq_case(dut, mrs, train_en, change_mr, during_refresh=False):
-    env = RefreshEnv(dut, *unit_timing(), seed(), train_en=train_en)
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, unit_timing(), train_en=train_en)
     if during_refresh:
         request = due_cycle(env, t0, 1) + 3
         env.busy_windows.append(Window(request - 3, request + 8, 0b1))
@@ -660,8 +639,7 @@ async def reseq_case(dut, mrs, train_en, change_mr, during_refresh=False):
     env.pulse(request, "reseq", mrs=mrs)
     env.bank_windows.append(Window(request, request + 9, 1 << 3))
     last = request + 200
-    await env.run_to(last)
-    expected = check_run(env, t0, last, [{"cycle": request, "mrs": mrs, "train_en": train_en}])
+    expected = await run_and_check(env, t0, last, [{"cycle": request, "mrs": mrs, "train_en": train_en}])
     replayed = [c for c in env.maint_commands(request, last) if c[2] == "MRS"]
     if mrs:
         registers = [c[3] for c in replayed]
@@ -702,13 +680,9 @@ async def test_reseq_during_refresh(dut):
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_init_rerun(dut):
     """A second initialization resets the DRAM again and restarts the schedule from its own T0."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, unit_timing())
     rerun = due_cycle(env, t0, 1) + 200
-    await env.run_to(rerun - 3)
-    check_run(env, t0, rerun - 3)
+    await run_and_check(env, t0, rerun - 3)
     env.mr = [(value ^ 0x011) & ((1 << MR_W) - 1) for value in env.mr]
     dut.cfg_mr.value = pack_mr(env.mr)
     second_start, second_done = await env.init(when=rerun)
@@ -718,18 +692,14 @@ async def test_init_rerun(dut):
     old_due = due_cycle(env, t0, 2)
     assert second_t0 < old_due, "test setup: second T0 must fall before the old schedule's next due"
     last = due_cycle(env, second_t0, 1) + 60
-    await env.run_to(last)
-    check_run(env, second_t0, last)
+    await run_and_check(env, second_t0, last)
     assert not env.trace[old_due - 1]["due_early"], "the old schedule survived the second initialization"
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
 async def test_init_cancels_refresh(dut):
     """Initialization started while a refresh drains drops the refresh and starts a new schedule."""
-    env = RefreshEnv(dut, *unit_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, unit_timing())
     due = due_cycle(env, t0, 1)
     env.busy_windows.append(Window(due, due + 30, 0b1))
     rerun = due + 4
@@ -740,8 +710,7 @@ async def test_init_cancels_refresh(dut):
     assert not [c for c in env.maint_commands(due, second_start) if c[2] in ("PREA", "REF")]
     second_t0 = check_init(env, second_start, second_done)
     last = due_cycle(env, second_t0, 1) + 60
-    await env.run_to(last)
-    check_run(env, second_t0, last)
+    await run_and_check(env, second_t0, last)
 
 
 def check_quiet_after_reset(env, first, last):
@@ -796,17 +765,13 @@ async def test_nothing_due_after_reset(dut):
     second_start, second_done = await env.init()
     second_t0 = check_init(env, second_start, second_done)
     last = due_cycle(env, second_t0, 1) + 60
-    await env.run_to(last)
-    check_run(env, second_t0, last)
+    await run_and_check(env, second_t0, last)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_queued_refresh_delay(dut):
     """A refresh due just before, in and just after the cycle of the REF ahead of it, with its own delay."""
-    env = RefreshEnv(dut, *odd_timing(), seed())
-    await env.start()
-    start, done = await env.init()
-    t0 = check_init(env, start, done)
+    env, t0 = await initialized_env(dut, odd_timing())
     timing = env.timing
 
     # Hold refresh 2k - 1 with busy flags, so that its REF lands at offset
@@ -822,8 +787,7 @@ async def test_queued_refresh_delay(dut):
         assert busy_last > held_due, "test setup: the drain window is empty"
         env.busy_windows.append(Window(held_due, busy_last, 1 << pair))
     last = due_cycle(env, t0, 2 * len(offsets)) + 80
-    await env.run_to(last)
-    expected = check_run(env, t0, last)
+    expected = await run_and_check(env, t0, last)
 
     refs = [job for job in expected["jobs"] if job["kind"] == "ref"]
     assert len(refs) == 2 * len(offsets), f"{len(refs)} refreshes, expected {2 * len(offsets)}"
