@@ -34,13 +34,34 @@ async def open_rows(env, rows):
     await env.wait_idle(extra=80)
 
 
+async def initialized_env(dut, params, seed, **options):
+    """A testbench on one parameter set, past the DRAM initialization."""
+    env = SchedEnv(dut, params, seed=seed, **options)
+    await env.start()
+    await env.initialize()
+    return env
+
+
+def first_due(env, margin=10):
+    """Due cycle of the first refresh, which the setup must end `margin` cycles ahead of."""
+    due = env.due_cycle(1)
+    if env.cycle > due - margin:
+        env.errors.append(f"setup ran into the first due cycle {due}")
+    return due
+
+
+def expect_acts_after_ref(env, reqs, ref):
+    for req in reqs:
+        act = clocks_of(env, req, "ACT")
+        if not act or act[-1] < ref + env.p.tRFC:
+            env.errors.append(f"requestor {req} ACT {act}, expected one at or after {ref + env.p.tRFC}")
+
+
 @cocotb.test()
 async def test_r1_row_hit_not_blocked(dut):
     """A waiting WR of requestor 0 (tRCD) must not block the row-hit RD of requestor 1."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=11)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=11)
     await open_rows(env, [(1, 4, 0x10)])
 
     s = env.cycle + 4
@@ -52,9 +73,7 @@ async def test_r1_row_hit_not_blocked(dut):
     act = 4 * (s + 2)
     read_clock = 4 * (s + 4)
     write_clock = max(act + p.tRCD, read_clock + p.tRTW, read_clock + p.tCCD_S, 4 * (s + 4))
-    env.log.info(f"sched: WR access entered in cycle {write.enter}, expected {s}")
-    if write.enter != s:
-        env.errors.append(f"WR access entered in cycle {write.enter}, expected {s}")
+    expect_equal(env, "entry cycle of the WR access", write.enter, s)
     expect_equal(env, "requestor 0 ACT", clocks_of(env, 0, "ACT")[-1], act)
     expect_equal(env, "requestor 1 row-hit RD", read.cas_clock, read_clock)
     expect_equal(env, "requestor 0 WR", write.cas_clock, write_clock)
@@ -65,9 +84,7 @@ async def test_r1_row_hit_not_blocked(dut):
 async def test_faw_four_requestors(dut):
     """Four ACTs of four requestors fill one tFAW window and a fifth waits for it."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=12)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=12)
     await env.wait_cycles(20)
 
     s = env.cycle + 4
@@ -91,9 +108,7 @@ async def test_faw_four_requestors(dut):
 async def test_turnaround_same_group(dut):
     """RD, WR, RD in bank group 0 from requestors 0 and 4 follow tRTW and tWTR_L."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=13)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=13)
     await open_rows(env, [(0, 0, 0x30), (4, 2, 0x40)])
 
     s = env.cycle + 4
@@ -116,9 +131,7 @@ async def test_turnaround_same_group(dut):
 async def test_blocked_oldest_younger_act_pre(dut):
     """An older WR held back by tRTW lets a younger ACT and a younger PRE issue first."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=14)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=14)
     await open_rows(env, [(0, 0, 0x50), (3, 12, 0x51), (2, 8, 0x52)])
 
     s = env.cycle + 4
@@ -146,9 +159,7 @@ async def test_blocked_oldest_younger_act_pre(dut):
 async def test_ties_same_entry_clock(dut):
     """Commands with one entry clock go by requestor index, across and within kinds."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=15)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=15)
     await open_rows(env, [(1, 4, 0x60), (2, 8, 0x61), (3, 12, 0x62), (4, 2, 0x63)])
 
     s = env.cycle + 4
@@ -174,9 +185,7 @@ async def test_ties_same_entry_clock(dut):
 async def test_init_and_reseq(dut):
     """Initialization with training, then a mode-register replay while drained."""
     params = load_params(CL22)
-    env = SchedEnv(dut, params, seed=16)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=16)
     await open_rows(env, [(0, 0, 0x70), (5, 6, 0x71)])
 
     # replay with a new MR0 value while nothing is held
@@ -216,14 +225,10 @@ async def test_init_and_reseq(dut):
 async def test_refresh_closed_write_waits(dut):
     """A refresh falls due while a closed write waits, with a drain read and a reclassified read."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=17, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=17, watchdog=4000)
     await open_rows(env, [(0, 0, 0x80), (1, 4, 0x81)])
 
-    due = env.due_cycle(1)
-    if env.cycle > due - 10:
-        env.errors.append(f"setup ran into the first due cycle {due}")
+    due = first_due(env)
     write = env.add(Access(0, True, 0, 0x82, 1, not_before=due - 3))
     drain = env.add(Access(1, False, 4, 0x81, 2, not_before=due - 1))
     late = env.add(Access(1, False, 4, 0x81, 3, not_before=due - 1))
@@ -268,11 +273,9 @@ def random_traffic(env, params, count, seed, hit_rate=0.5, write_rate=0.2, start
             at += rng.choice([0, 0, 1, 2, 5, 20])
 
 
-async def run_random(dut, name, seed, count=60, model=True):
+async def run_random(dut, name, seed, count=60, **options):
     params = load_params(name)
-    env = SchedEnv(dut, params, seed=seed, watchdog=30000, model=model)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed, watchdog=30000, **options)
     random_traffic(env, params, count, seed, start=env.cycle + 2)
     await env.wait_idle()
     env.log.info(f"sched: {sum(len(done) for done in env.done)} accesses done by cycle {env.cycle}")
@@ -300,22 +303,14 @@ async def test_random_short(dut):
 @cocotb.test()
 async def test_random_short_model_refresh(dut):
     """Random traffic on the shortened set, compared with the reference model across refreshes."""
-    params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=105, watchdog=30000, model_until_refresh=False)
-    await env.start()
-    await env.initialize()
-    random_traffic(env, params, 120, 105, start=env.cycle + 2)
-    await env.wait_idle()
-    env.finish()
+    await run_random(dut, SHORT, seed=105, count=120, model_until_refresh=False)
 
 
 @cocotb.test()
 async def test_row_command_in_due_cycle(dut):
     """A PRE whose entry clock falls in the due cycle is withdrawn, so no PRE is on DFI then."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=18, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=18, watchdog=4000)
     await open_rows(env, [(0, 0, 0x90)])
 
     due = env.due_cycle(1)
@@ -390,14 +385,10 @@ def check_refresh_placement(env, due):
 async def test_no_row_command_from_due_cycle(dut):
     """PRE and ACT around the due cycle D: entered for D - 1 they issue, held or entering for D they go."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=19, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=19, watchdog=4000)
     await open_rows(env, [(0, 0, 0xA0), (4, 2, 0xA4), (1, 4, 0xA1)])
 
-    due = env.due_cycle(1)
-    if env.cycle > due - 10:
-        env.errors.append(f"setup ran into the first due cycle {due}")
+    due = first_due(env)
 
     # Requestors 0 and 4 have PREs and 5 and 6 ACTs with entry clocks in cycle D - 1.
     # One of each kind issues there, the other waits into D - 1 and is withdrawn.
@@ -409,7 +400,6 @@ async def test_no_row_command_from_due_cycle(dut):
     env.add(Access(1, False, 4, 0xB1, 5, not_before=due - 2))
     await env.wait_idle(extra=20)
 
-    p = params
     expect_equal(env, "PRE of requestor 0", clocks_of(env, 0, "PRE"), [4 * (due - 1)])
     expect_equal(env, "ACT of requestor 5", clocks_of(env, 5, "ACT"), [4 * (due - 1) + 1])
     expect_equal(env, "PREs of requestor 4 (withdrawn, bank idle after the refresh)",
@@ -420,10 +410,7 @@ async def test_no_row_command_from_due_cycle(dut):
     if placement is not None:
         prea_cycle, ref = placement
         expect_equal(env, "PREA cycle", prea_cycle, due + 3)
-        for req in (0, 4, 6, 1):
-            act = clocks_of(env, req, "ACT")
-            if not act or act[-1] < ref + p.tRFC:
-                env.errors.append(f"requestor {req} ACT {act}, expected one at or after {ref + p.tRFC}")
+        expect_acts_after_ref(env, (0, 4, 6, 1), ref)
     env.finish()
 
 
@@ -431,14 +418,10 @@ async def test_no_row_command_from_due_cycle(dut):
 async def test_due_meets_entry(dut):
     """Entries in the cycle before the due cycle and in it: row command dropped, RD kept, start decides."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=20, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=20, watchdog=4000)
     await open_rows(env, [(0, 0, 0xC0), (1, 4, 0xC1), (2, 8, 0xC2), (3, 12, 0xC3)])
 
-    due = env.due_cycle(1)
-    if env.cycle > due - 10:
-        env.errors.append(f"setup ran into the first due cycle {due}")
+    due = first_due(env)
 
     # Requestors 0 and 1 start in D - 2, so their first commands enter in D - 1,
     # the cycle of the early due pulse. Requestor 2 starts in D - 1 and
@@ -463,9 +446,7 @@ async def test_due_meets_entry(dut):
     if placement is not None:
         prea_cycle, ref = placement
         expect_equal(env, "PREA cycle", prea_cycle, due + 3)
-        act = clocks_of(env, 3, "ACT")
-        if not act or act[-1] < ref + params.tRFC:
-            env.errors.append(f"requestor 3 ACT {act}, expected one at or after {ref + params.tRFC}")
+        expect_acts_after_ref(env, (3,), ref)
     env.finish()
 
 
@@ -473,9 +454,7 @@ async def test_due_meets_entry(dut):
 async def test_back_to_back_writes(dut):
     """The second of two row-hit writes of one requestor enters two cycles after the first WR."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=21)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=21)
     await open_rows(env, [(0, 0, 0xE0)])
 
     s = env.cycle + 4
@@ -495,13 +474,9 @@ async def test_back_to_back_writes(dut):
 async def test_acts_entering_for_due_cycle(dut):
     """Two ACTs to idle banks enter in D - 1 with entry clocks in D and wait for the REF."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=22, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=22, watchdog=4000)
 
-    due = env.due_cycle(1)
-    if env.cycle > due - 10:
-        env.errors.append(f"setup ran into the first due cycle {due}")
+    due = first_due(env)
 
     # Both accesses start in D - 2, so both ACTs enter in D - 1, when the early
     # due notice withdraws them, and neither reaches DFI in the due cycle.
@@ -572,14 +547,10 @@ async def test_queued_refresh_waits_rfc(dut):
 async def test_row_hit_stream_across_refresh(dut):
     """A stream of row-hit reads meets a refresh: only pre-due reads drain, later ones reopen the row."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=24, watchdog=4000)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=24, watchdog=4000)
     await open_rows(env, [(0, 0, 0x130)])
 
-    due = env.due_cycle(1)
-    if env.cycle > due - 20:
-        env.errors.append(f"setup ran into the first due cycle {due}")
+    due = first_due(env, margin=20)
 
     # Each read starts in the cycle of the previous RD, so the stream has a read
     # in flight whenever the refresh falls due.
@@ -612,9 +583,7 @@ async def test_row_hit_stream_across_refresh(dut):
 async def test_wtr_l_across_other_group_write(dut):
     """A WR to the other group between a WR and a RD of one group does not hide tWTR_L."""
     params = load_params(JEDEC)
-    env = SchedEnv(dut, params, seed=25)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=25)
     await open_rows(env, [(0, 0, 0x140), (1, 4, 0x141), (4, 2, 0x142)])
 
     # Equal entry clocks order the three by requestor index: WR to group 0, WR to
@@ -640,9 +609,7 @@ async def test_wtr_l_across_other_group_write(dut):
 async def test_pre_at_entry_phase(dut):
     """A PRE whose entry clock is phase 2 of its cycle issues at that phase, not earlier."""
     params = load_params(SHORT)
-    env = SchedEnv(dut, params, seed=26)
-    await env.start()
-    await env.initialize()
+    env = await initialized_env(dut, params, seed=26)
     await open_rows(env, [(0, 0, 0x150), (1, 4, 0x151)])
 
     # The RD of requestor 1 holds the WR of requestor 0 to phase 3 by tRTW. Write
