@@ -204,21 +204,30 @@ def pre(bank):
     return Command("PRE", bank=bank)
 
 
+async def run_directed(dut, name, plan, cycles, placements):
+    """Run a plan on the reset timing and check where each listed command was placed."""
+    bench = Bench(dut, RESET_TIMING, name)
+    await bench.start()
+    await bench.run_plan(plan, cycles)
+    for cycle, phase, cmd, req in placements:
+        bench.expect(cycle, phase, cmd, req)
+    return bench
+
+
 @cocotb.test()
 async def tie_order_by_requestor(dut):
     """Same entry clock orders by requestor, an earlier phase beats a lower index."""
-    bench = Bench(dut, RESET_TIMING, "tie order")
-    await bench.start()
     plan = {
         4: {"entries": {2: (act(2), 0), 1: (act(1), 0), 0: (act(0), 0)}},
         20: {"entries": {4: (act(8), 2), 5: (act(5), 1)}},
     }
-    await bench.run_plan(plan, 30)
-    bench.expect(4, 0, "ACT", 0)
-    bench.expect(6, 0, "ACT", 1)
-    bench.expect(8, 0, "ACT", 2)
-    bench.expect(20, 1, "ACT", 5)
-    bench.expect(21, 1, "ACT", 4)
+    bench = await run_directed(dut, "tie order", plan, 30, [
+        (4, 0, "ACT", 0),
+        (6, 0, "ACT", 1),
+        (8, 0, "ACT", 2),
+        (20, 1, "ACT", 5),
+        (21, 1, "ACT", 4),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -226,18 +235,17 @@ async def tie_order_by_requestor(dut):
 @cocotb.test()
 async def blocked_rdwr_lets_act_and_pre_pass(dut):
     """A WR held by tRTW blocks a younger RD, while a younger ACT and PRE go."""
-    bench = Bench(dut, RESET_TIMING, "blocked WR")
-    await bench.start()
     plan = {
         10: {"entries": {0: (rd(0), 0)}},
         11: {"entries": {1: (wr(4), 0), 4: (rd(8), 0), 2: (act(9), 1), 3: (pre(12), 2)}},
     }
-    await bench.run_plan(plan, 30)
-    bench.expect(10, 0, "RD", 0)
-    bench.expect(11, 1, "ACT", 2)
-    bench.expect(11, 2, "PRE", 3)
-    bench.expect(12, 3, "WR", 1)
-    bench.expect(18, 3, "RD", 4)
+    bench = await run_directed(dut, "blocked WR", plan, 30, [
+        (10, 0, "RD", 0),
+        (11, 1, "ACT", 2),
+        (11, 2, "PRE", 3),
+        (12, 3, "WR", 1),
+        (18, 3, "RD", 4),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -245,18 +253,17 @@ async def blocked_rdwr_lets_act_and_pre_pass(dut):
 @cocotb.test()
 async def four_act_window(dut):
     """Four ACTs from four requestors, the fifth waits for tFAW."""
-    bench = Bench(dut, RESET_TIMING, "tFAW")
-    await bench.start()
     plan = {
         10: {"entries": {0: (act(0), 0), 1: (act(4), 0), 2: (act(8), 0),
                          3: (act(12), 0), 4: (act(2), 0)}},
     }
-    await bench.run_plan(plan, 30)
-    bench.expect(10, 0, "ACT", 0)
-    bench.expect(11, 0, "ACT", 1)
-    bench.expect(12, 0, "ACT", 2)
-    bench.expect(13, 0, "ACT", 3)
-    bench.expect(17, 3, "ACT", 4)
+    bench = await run_directed(dut, "tFAW", plan, 30, [
+        (10, 0, "ACT", 0),
+        (11, 0, "ACT", 1),
+        (12, 0, "ACT", 2),
+        (13, 0, "ACT", 3),
+        (17, 3, "ACT", 4),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -264,15 +271,14 @@ async def four_act_window(dut):
 @cocotb.test()
 async def read_to_write_one_group(dut):
     """RD then WR in one bank group waits tRTW."""
-    bench = Bench(dut, RESET_TIMING, "RD to WR")
-    await bench.start()
     plan = {
         10: {"entries": {0: (rd(4), 1)}},
         11: {"entries": {1: (wr(5), 0)}},
     }
-    await bench.run_plan(plan, 24)
-    bench.expect(10, 1, "RD", 0)
-    bench.expect(13, 0, "WR", 1)
+    bench = await run_directed(dut, "RD to WR", plan, 24, [
+        (10, 1, "RD", 0),
+        (13, 0, "WR", 1),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -280,16 +286,15 @@ async def read_to_write_one_group(dut):
 @cocotb.test()
 async def write_to_read_wtr_long(dut):
     """WR then RD in one bank group waits CWL + 4 + tWTR_L, a younger RD waits behind it."""
-    bench = Bench(dut, RESET_TIMING, "WR to RD")
-    await bench.start()
     plan = {
         10: {"entries": {0: (wr(8), 2)}},
         11: {"entries": {1: (rd(9), 0), 2: (rd(12), 0)}},
     }
-    await bench.run_plan(plan, 30)
-    bench.expect(10, 2, "WR", 0)
-    bench.expect(18, 1, "RD", 1)
-    bench.expect(19, 1, "RD", 2)
+    bench = await run_directed(dut, "WR to RD", plan, 30, [
+        (10, 2, "WR", 0),
+        (18, 1, "RD", 1),
+        (19, 1, "RD", 2),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -297,17 +302,16 @@ async def write_to_read_wtr_long(dut):
 @cocotb.test()
 async def late_entry_phase(dut):
     """Entry at phase 3 is placed at phase 3, and a younger entry moves to the next cycle."""
-    bench = Bench(dut, RESET_TIMING, "late entry")
-    await bench.start()
     plan = {
         10: {"entries": {0: (act(0), 3), 1: (pre(4), 3), 2: (rd(8), 2)}},
         14: {"entries": {3: (act(12), 3)}},
     }
-    await bench.run_plan(plan, 24)
-    bench.expect(10, 2, "RD", 2)
-    bench.expect(10, 3, "ACT", 0)
-    bench.expect(11, 0, "PRE", 1)
-    bench.expect(14, 3, "ACT", 3)
+    bench = await run_directed(dut, "late entry", plan, 24, [
+        (10, 2, "RD", 2),
+        (10, 3, "ACT", 0),
+        (11, 0, "PRE", 1),
+        (14, 3, "ACT", 3),
+    ])
     bench.expect_once_each()
     bench.finish()
 
@@ -315,8 +319,6 @@ async def late_entry_phase(dut):
 @cocotb.test()
 async def withdraw_frees_slot(dut):
     """A withdrawn ACT never issues, unblocks a younger ACT, and the slot takes a new entry."""
-    bench = Bench(dut, RESET_TIMING, "withdraw")
-    await bench.start()
     plan = {
         10: {"entries": {0: (act(0), 0), 1: (act(1), 0)}},
         11: {"entries": {2: (act(2), 0)}, "withdraws": (1,)},
@@ -324,10 +326,11 @@ async def withdraw_frees_slot(dut):
         21: {"withdraws": (3,)},
         22: {"entries": {3: (pre(13), 1)}},
     }
-    await bench.run_plan(plan, 30)
-    bench.expect(10, 0, "ACT", 0)
-    bench.expect(12, 0, "ACT", 2)
-    bench.expect(22, 1, "PRE", 3)
+    bench = await run_directed(dut, "withdraw", plan, 30, [
+        (10, 0, "ACT", 0),
+        (12, 0, "ACT", 2),
+        (22, 1, "PRE", 3),
+    ])
     bench.check(not any(p[3] == 1 for p in bench.placed), "withdrawn ACT was placed")
     bench.check(sum(1 for p in bench.placed if p[3] == 3) == 1,
                 "withdrawn PRE was placed")
@@ -337,8 +340,6 @@ async def withdraw_frees_slot(dut):
 @cocotb.test()
 async def maintenance_ownership(dut):
     """While the refresh engine owns the bus only its commands go out."""
-    bench = Bench(dut, RESET_TIMING, "maintenance")
-    await bench.start()
     own = {"own": True}
     plan = {cycle: dict(own) for cycle in range(10, 21)}
     plan[10] = {"own": True, "entries": {0: (act(0), 0)},
@@ -348,14 +349,15 @@ async def maintenance_ownership(dut):
     plan[17] = {"own": True, "maint": (Command("MRS", bank=3, mr_value=0x0ABC), 0)}
     plan[18] = {"own": True, "maint": (Command("ZQCL"), 2)}
     plan[19] = {"own": True, "maint": (Command("MRS", bank=6, mr_value=0x1000), 1)}
-    await bench.run_plan(plan, 30)
-    bench.expect(10, 0, "PREA", 0)
-    bench.expect(16, 0, "REF", 0)
-    bench.expect(17, 0, "MRS", 0)
-    bench.expect(18, 2, "ZQCL", 0)
-    bench.expect(19, 1, "MRS", 0)
-    bench.expect(21, 0, "ACT", 0)
-    bench.expect(21, 1, "RD", 1)
+    bench = await run_directed(dut, "maintenance", plan, 30, [
+        (10, 0, "PREA", 0),
+        (16, 0, "REF", 0),
+        (17, 0, "MRS", 0),
+        (18, 2, "ZQCL", 0),
+        (19, 1, "MRS", 0),
+        (21, 0, "ACT", 0),
+        (21, 1, "RD", 1),
+    ])
     bench.finish()
 
 
