@@ -18,6 +18,9 @@ API
         finish() prints the entries of this runner that matched no test,
         then the summary line "N passed, M failed, K known issues", and
         returns the exit code (1 when anything failed that is not listed).
+    open_tally(runner) -> Tally, or None when the list cannot be read
+        In that case it prints the error and a summary line with one
+        failure, so that the runner only has to exit with 1.
     summary_line(passed, failed, known=None) -> the summary line
     last_summary(text) -> (passed, failed) of the last summary line in a
         runner's output, None when it printed none. A "runner: " prefix is
@@ -115,6 +118,15 @@ class Tally:
                 print(f"{self.runner}: known issue {pattern} matched no test of this run", flush=True)
         print(summary_line(self.passed, self.failed, self.known), flush=True)
         return 1 if self.failed else 0
+
+
+def open_tally(runner):
+    try:
+        return Tally(runner, load())
+    except KnownIssuesError as error:
+        print(f"{runner}: known-issues list: {error}", flush=True)
+        print(summary_line(0, 1, 0), flush=True)
+        return None
 
 
 def summary_line(passed, failed, known=None):

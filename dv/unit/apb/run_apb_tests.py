@@ -37,11 +37,8 @@ RUNS = [
 
 
 def main():
-    try:
-        tally = known_issues.Tally("apb", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"apb: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("apb")
+    if tally is None:
         return 1
     runner = get_runner("verilator")
     print(f"building {len(SOURCES)} sources into {BUILD}", flush=True)

@@ -76,11 +76,8 @@ def run_build(name, num_req, num_bg, testcases):
 
 
 def main() -> int:
-    try:
-        tally = known_issues.Tally("arbiter", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"arbiter: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("arbiter")
+    if tally is None:
         return 1
     missing = [str(path) for path in SOURCES if not path.exists()]
     if missing:

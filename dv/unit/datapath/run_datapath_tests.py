@@ -76,11 +76,8 @@ def main():
     parser.add_argument("--bench", choices=[bench[0] for bench in BENCHES], action="append")
     parser.add_argument("--testcase", action="append")
     args = parser.parse_args()
-    try:
-        tally = known_issues.Tally("datapath", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"datapath: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("datapath")
+    if tally is None:
         return 1
 
     expected = {"test_wdata_path": 9, "test_rdata_path": 6, "test_lat_mon": 6}

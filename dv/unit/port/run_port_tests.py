@@ -109,11 +109,8 @@ def run_one(runner, name, seed):
 
 
 def main() -> int:
-    try:
-        tally = known_issues.Tally("port", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"port: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("port")
+    if tally is None:
         return 1
     selected = sys.argv[1:] or list(TESTS)
     unknown = [name for name in selected if name not in TESTS]

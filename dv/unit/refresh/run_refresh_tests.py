@@ -58,11 +58,8 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
     build = parser.parse_args().build_dir.resolve()
-    try:
-        tally = known_issues.Tally("refresh", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"refresh: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("refresh")
+    if tally is None:
         return 1
 
     runner = get_runner("verilator")

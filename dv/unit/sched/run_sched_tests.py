@@ -47,11 +47,8 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, default=BUILD, help="folder for the compiled model")
     build = parser.parse_args().build_dir.resolve()
-    try:
-        tally = known_issues.Tally("sched", known_issues.load())
-    except known_issues.KnownIssuesError as error:
-        print(f"sched: known-issues list: {error}", flush=True)
-        print("0 passed, 1 failed, 0 known issues")
+    tally = known_issues.open_tally("sched")
+    if tally is None:
         return 1
 
     files = sources()
