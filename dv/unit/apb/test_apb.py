@@ -671,16 +671,20 @@ async def test_apb_reset(dut):
     assert 0 < performed < total, "sweep did not cover both outcomes"
 
 
+async def pulse_apb_reset(dut, cycles):
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    await ClockCycles(dut.pclk, cycles)
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+
+
 @cocotb.test()
 async def test_first_access_after_apb_reset(dut):
     """A transfer set up in the first cycle after presetn waits, then completes."""
     bench = await make_bench(dut)
     bench.stop_master()
-    await FallingEdge(dut.pclk)
-    dut.presetn.value = 0
-    await ClockCycles(dut.pclk, 3)
-    await FallingEdge(dut.pclk)
-    dut.presetn.value = 1
+    await pulse_apb_reset(dut, 3)
     trace = []
     rdata, slverr, cycles = await bench.raw_transfer(False, addr_of("ID"), trace=trace)
     assert not slverr and rdata == ID_VALUE
@@ -688,11 +692,7 @@ async def test_first_access_after_apb_reset(dut):
     dut._log.info("first read after APB reset took %d access cycles", cycles)
 
     # pready is low through the first two cycles after release
-    await FallingEdge(dut.pclk)
-    dut.presetn.value = 0
-    await ClockCycles(dut.pclk, 2)
-    await FallingEdge(dut.pclk)
-    dut.presetn.value = 1
+    await pulse_apb_reset(dut, 2)
     seen = []
     for _ in range(2):
         await FallingEdge(dut.pclk)
