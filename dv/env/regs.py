@@ -7,12 +7,18 @@ API
         "MR[2]", "PART[5]", "BOUND[r][k]", "MAXLAT[r][k]", "VIOL_CNT[r]".
     RESET
         Reset value by register name for every register with a fixed reset.
+    ACCESS, FIELDS, MINIMUM, DRAIN_ONLY
+        Access type ("RO", "RW" or "W1C"), mask of the defined bits, smallest
+        accepted value and drain-only flag by register name.
+    NAMES
+        Every register name in address order.
+    unmapped_words(limit=0x1000) -> byte offsets of the words that address no register
     Bit positions: CTRL_*, STATUS_*, ERR_*, and class numbers CLASS_*.
 """
 
 import re
 
-from .params import DFI_REGS, DFI_RESET, MR_RESET, RESET_PART, TIMING_NAMES, TIMING_RESET
+from .params import DFI_REGS, DFI_RESET, MR_RESET, RESET_PART, TIMING_BITS, TIMING_NAMES, TIMING_RESET
 
 FIXED = {
     "ID": 0x000,
@@ -118,3 +124,60 @@ def _reset_table():
 
 
 RESET = _reset_table()
+
+
+# Access rules of the register table
+
+DFI_BITS = {"TPHY_WRLAT": 6, "TPHY_WRDATA": 4, "TRDDATA_EN": 6, "TPHY_RDLAT": 6}
+DFI_MINIMUM = {"TPHY_WRLAT": 8, "TRDDATA_EN": 8}
+TIMING_MINIMUM = {"tRRD_S": 4, "tCCD_S": 4}
+CTRL_FIELDS = 0x1F
+W1P_BITS = (1 << CTRL_INIT_START) | (1 << CTRL_MON_CLEAR)
+
+
+def _access_table():
+    access, fields, minimum, drain_only = {}, {}, {}, set()
+
+    def add(name, kind, mask, least=0, drain=False):
+        access[name] = kind
+        fields[name] = mask
+        minimum[name] = least
+        if drain:
+            drain_only.add(name)
+
+    add("ID", "RO", 0xFFFFFFFF)
+    add("CTRL", "RW", CTRL_FIELDS)
+    add("STATUS", "RO", 0x1F)
+    add("ERR", "W1C", 0xF)
+    add("ERR_IRQ_EN", "RW", 0xF)
+    add("VIOL", "W1C", 0xFF)
+    add("VIOL_IRQ_EN", "RW", 0xFF)
+    add("IRQ_STATUS", "RO", 0x1)
+    add("REF_MAX", "RO", 0xFFFF)
+    add("REF_LIMIT", "RW", 0xFFFF)
+    for index, (name, bits) in enumerate(zip(TIMING_NAMES, TIMING_BITS)):
+        add(f"TIMING[{index}]", "RW", (1 << bits) - 1, TIMING_MINIMUM.get(name, 0), True)
+    for name in DFI_REGS:
+        add(name, "RW", (1 << DFI_BITS[name]) - 1, DFI_MINIMUM.get(name, 0), True)
+    for index in range(7):
+        add(f"MR[{index}]", "RW", 0x3FFF, 0, True)
+    for index in range(8):
+        add(f"PART[{index}]", "RW", 0xFFFF, 0, True)
+    for index in range(8):
+        for klass in range(4):
+            add(f"BOUND[{index}][{klass}]", "RW", 0xFFFF)
+    for index in range(8):
+        for klass in range(4):
+            add(f"MAXLAT[{index}][{klass}]", "RO", 0xFFFF)
+    for index in range(8):
+        add(f"VIOL_CNT[{index}]", "RO", 0xFFFF)
+    return access, fields, minimum, drain_only
+
+
+ACCESS, FIELDS, MINIMUM, DRAIN_ONLY = _access_table()
+NAMES = sorted(ACCESS, key=offset)
+
+
+def unmapped_words(limit=0x1000):
+    mapped = {offset(name) for name in NAMES}
+    return [address for address in range(0, limit, 4) if address not in mapped]

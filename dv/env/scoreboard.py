@@ -31,11 +31,16 @@ API
     idle(), errors, error_count, counts, read_latencies, write_latencies
         (lists of (request cycle, response cycle, beats)), report(),
         assert_clean()
+    LineChecker(env, ports=range(8))
+        Pairs every RD and WR on DFI with the read or write line it serves,
+        in stream order, and checks the earliest cycles of the Port stream
+        and Responses sections and the read-return buffer limit. finish()
+        reports lines that never reached DFI.
 """
 
 from collections import deque
 
-from .address import DECERR, EXOKAY, LINE_BYTES, OKAY, SLVERR, beat_addresses, beat_lanes, burst_response, map_line
+from .address import DECERR, EXOKAY, LINE_BYTES, OKAY, SLVERR, beat_addresses, beat_lanes, burst_lines, burst_response, map_line, owner_of
 
 RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
@@ -260,3 +265,226 @@ class PortScoreboard:
                     self._error(rank.last_cycle, f"DRAM byte of port address 0x{address:x} at bank {location[0]} row {location[1]} is 0x{stored[address % LINE_BYTES]:02x}, written 0x{value:02x}")
                     break
         return compared
+
+
+# Earliest cycles of the Port stream and Responses sections, counted from the handshake cycle
+READ_RD_DELAY = 5
+WRITE_WR_DELAY = 5
+READ_R_DELAY = 4
+WRITE_B_DELAY = 1
+NO_ACCESS_DELAY = 2
+RETURN_LINES = 8
+
+# A read line reserves its return line at stream entry, at least this many cycles before its RD
+RESERVE_TO_RD = 4
+
+
+class _Line:
+    def __init__(self, address, location, earliest=None):
+        self.address = address
+        self.location = location
+        self.earliest = earliest
+        self.data_cycle = None
+        self.clock = None
+        self.completion = None
+        self.free_cycle = None
+        self.last_beat = None
+
+
+class _PortLines:
+    def __init__(self):
+        self.read_bursts = deque()
+        self.write_bursts = deque()
+        self.w_bursts = deque()
+        self.read_lines = deque()
+        self.write_lines = deque()
+        self.held = []
+
+
+class LineChecker:
+    """Stream order, line placement and response timing of the ports, from the port events and DFI"""
+
+    def __init__(self, env, ports=range(8)):
+        self.env = env
+        self.ports = set(ports)
+        self.state = {port: _PortLines() for port in self.ports}
+        self.open_row = [None] * 16
+        self.errors = []
+        self.error_count = 0
+        self.stats = {"rd": 0, "wr": 0, "r_beats": 0, "b": 0, "no_access": 0, "return_full": 0}
+        env.axi_listeners.append(self.on_axi)
+        env.add_listener(self.on_command)
+
+    def _error(self, cycle, text):
+        self.error_count += 1
+        if len(self.errors) < 50:
+            self.errors.append(f"cycle {cycle}: {text}")
+
+    def report(self):
+        stats = ", ".join(f"{name} {value}" for name, value in self.stats.items())
+        return "\n".join([f"line checker: {self.error_count} errors, {stats}"] + self.errors)
+
+    def reset(self):
+        self.state = {port: _PortLines() for port in self.ports}
+        self.open_row = [None] * 16
+
+    # bursts
+
+    def _burst(self, port, cycle, fields, write):
+        _, addr, length, size, burst = fields[:5]
+        mask = self.env.part[port]
+        resp = burst_response(mask, addr, length, size, burst)
+        beats = beat_addresses(addr, length, size, burst)
+        record = {"cycle": cycle, "beats": beats, "index": 0, "no_access": resp != OKAY, "lines": {}, "last_w": None}
+        if resp != OKAY:
+            return record
+        last_touch = {}
+        for index, beat in enumerate(beats):
+            last_touch[beat - beat % LINE_BYTES] = index
+        for order, line in enumerate(burst_lines(addr, length, size, burst)):
+            earliest = None if write else cycle + READ_RD_DELAY + order
+            entry = _Line(line, map_line(mask, line), earliest)
+            entry.last_beat = last_touch[line]
+            record["lines"][line] = entry
+        return record
+
+    def on_axi(self, port, channel, cycle, fields):
+        if port not in self.ports or self.env.in_reset:
+            return
+        state = self.state[port]
+        if channel == "ar":
+            record = self._burst(port, cycle, fields, write=False)
+            state.read_bursts.append(record)
+            state.read_lines.extend(record["lines"].values())
+        elif channel == "aw":
+            record = self._burst(port, cycle, fields, write=True)
+            state.write_bursts.append(record)
+            state.w_bursts.append(record)
+            state.write_lines.extend(record["lines"].values())
+        elif channel == "w":
+            self._on_w(port, state, cycle)
+        elif channel == "b":
+            self._on_b(port, state, cycle)
+        elif channel == "r":
+            self._on_r(port, state, cycle)
+
+    def _on_w(self, port, state, cycle):
+        if not state.w_bursts:
+            self._error(cycle, f"port {port}: W beat without an accepted AW")
+            return
+        record = state.w_bursts[0]
+        index = record["index"]
+        for line in record["lines"].values():
+            if line.last_beat == index:
+                line.data_cycle = cycle
+        record["index"] += 1
+        if record["index"] == len(record["beats"]):
+            record["last_w"] = cycle
+            state.w_bursts.popleft()
+
+    def _on_b(self, port, state, cycle):
+        self.stats["b"] += 1
+        if not state.write_bursts:
+            return
+        record = state.write_bursts.popleft()
+        if record["last_w"] is None:
+            self._error(cycle, f"port {port}: B before the last W beat of the burst accepted in cycle {record['cycle']}")
+            return
+        if record["no_access"]:
+            self.stats["no_access"] += 1
+            if cycle < record["last_w"] + NO_ACCESS_DELAY:
+                self._error(cycle, f"port {port}: B of a burst without DRAM access {cycle - record['last_w']} cycles after its last W beat, "
+                                   f"earliest {NO_ACCESS_DELAY}")
+            return
+        lines = list(record["lines"].values())
+        missing = [line.address for line in lines if line.completion is None]
+        if missing:
+            self._error(cycle, f"port {port}: B of the write accepted in cycle {record['cycle']} before the WR of line 0x{missing[0]:x}")
+            return
+        done = max(line.completion for line in lines)
+        if cycle < done + WRITE_B_DELAY:
+            self._error(cycle, f"port {port}: B of the write accepted in cycle {record['cycle']} in cycle {cycle}, "
+                               f"its last line completes in cycle {done}")
+
+    def _on_r(self, port, state, cycle):
+        self.stats["r_beats"] += 1
+        if not state.read_bursts:
+            return
+        record = state.read_bursts[0]
+        index = record["index"]
+        if record["no_access"]:
+            if index == 0:
+                self.stats["no_access"] += 1
+                if cycle < record["cycle"] + NO_ACCESS_DELAY:
+                    self._error(cycle, f"port {port}: first R beat of a burst without DRAM access {cycle - record['cycle']} cycles "
+                                       f"after its AR, earliest {NO_ACCESS_DELAY}")
+        else:
+            beat = record["beats"][index]
+            line = record["lines"][beat - beat % LINE_BYTES]
+            if line.completion is None:
+                self._error(cycle, f"port {port}: R beat {index} of the read accepted in cycle {record['cycle']} before the RD of line 0x{line.address:x}")
+            elif cycle < line.completion + READ_R_DELAY:
+                self._error(cycle, f"port {port}: R beat {index} of line 0x{line.address:x} {cycle - line.completion} cycles after the line "
+                                   f"completes in cycle {line.completion}, earliest {READ_R_DELAY}")
+            if line.last_beat == index:
+                line.free_cycle = cycle + 1
+        record["index"] += 1
+        if record["index"] == len(record["beats"]):
+            state.read_bursts.popleft()
+
+    # DFI
+
+    def on_command(self, cycle, phase, command):
+        name = command["cmd"]
+        bank = command.get("bank")
+        if name == "ACT":
+            self.open_row[bank] = command["row"]
+        elif name == "PRE":
+            self.open_row[bank] = None
+        elif name == "PREA":
+            self.open_row = [None] * 16
+        if name not in ("RD", "WR"):
+            return
+        port = owner_of(self.env.part, bank)
+        if port not in self.ports:
+            return
+        state = self.state[port]
+        clock = 4 * cycle + phase
+        p = self.env.params
+        queue = state.read_lines if name == "RD" else state.write_lines
+        if not queue:
+            self._error(cycle, f"port {port}: {name} at clock {clock} to bank {bank} with no {'read' if name == 'RD' else 'write'} line waiting")
+            return
+        line = queue.popleft()
+        self.stats["rd" if name == "RD" else "wr"] += 1
+        expected = line.location
+        seen = (bank, self.open_row[bank], command["col"] >> 3)
+        if seen != expected:
+            self._error(cycle, f"port {port}: {name} at clock {clock} reaches bank {seen[0]} row {seen[1]} column burst {seen[2]}, "
+                               f"the next line in stream order is 0x{line.address:x} at bank {expected[0]} row {expected[1]} column burst {expected[2]}")
+        line.clock = clock
+        if name == "RD":
+            if cycle < line.earliest:
+                self._error(cycle, f"port {port}: RD of line 0x{line.address:x} in cycle {cycle}, earliest {line.earliest} from its AR")
+            held = [other for other in state.held if other.free_cycle is None or other.free_cycle > cycle - RESERVE_TO_RD]
+            if len(held) >= RETURN_LINES:
+                self._error(cycle, f"port {port}: RD of line 0x{line.address:x} while {len(held)} earlier lines held the read-return buffer "
+                                   f"{RESERVE_TO_RD} cycles before")
+            if len(held) == RETURN_LINES - 1:
+                self.stats["return_full"] += 1
+            state.held = held + [line]
+            line.completion = (clock + p.trddata_en + p.tphy_rdlat + 3) // 4
+        else:
+            if line.data_cycle is None:
+                self._error(cycle, f"port {port}: WR of line 0x{line.address:x} at clock {clock} before its data is complete")
+            elif cycle < line.data_cycle + WRITE_WR_DELAY:
+                self._error(cycle, f"port {port}: WR of line 0x{line.address:x} in cycle {cycle}, its data completed in cycle "
+                                   f"{line.data_cycle}, earliest {line.data_cycle + WRITE_WR_DELAY}")
+            line.completion = (clock + p.tphy_wrlat + p.tphy_wrdata + 3) // 4
+
+    def finish(self, cycle):
+        for port, state in self.state.items():
+            for kind, queue in (("read", state.read_lines), ("write", state.write_lines)):
+                if queue:
+                    self._error(cycle, f"port {port}: {len(queue)} {kind} lines never reached DFI, first 0x{queue[0].address:x}")
+        return self.error_count

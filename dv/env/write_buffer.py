@@ -51,7 +51,8 @@ class WriteBuffer:
         self.errors = []
         self.error_count = 0
         self.stats = {"beats": 0, "lines": 0, "wrs": 0, "peak": 0, "full_stalls": 0,
-                      "full_stalls_with_data_due": 0, "checked_cycles": 0}
+                      "full_stalls_with_data_due": 0, "checked_cycles": 0,
+                      "none_beats_full": 0}
         self.clear()
 
     def clear(self):
@@ -121,6 +122,10 @@ class WriteBuffer:
             self._error(cycle, f"WREADY low for a {kind} beat with {taken} of {self.size} lines taken")
         if wready and kind == "new" and taken >= self.size:
             self._error(cycle, f"W beat accepted into a new line with all {self.size} lines taken")
+        if kind == "none" and taken >= self.size:
+            self.stats["none_beats_full"] += 1
+            if wready:
+                self._error(cycle, f"W beat of a burst without DRAM access accepted with all {self.size} lines taken")
         if not wready and taken >= self.size:
             self.stats["full_stalls"] += 1
             if any(line.wr_clock is not None for line in self.lines):

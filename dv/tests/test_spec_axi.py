@@ -1,0 +1,423 @@
+"""AXI port rules of the interface specification"""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, Event
+from cocotbext.axi import AxiProt, AxiResp
+from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
+
+from env.address import (FIXED, INCR, LINE_BYTES, PAGE_BYTES, RESERVED, WRAP, beat_addresses, beat_lanes, capacity,
+                         owned_banks, unmap)
+from env.scoreboard import LineChecker
+from env.write_buffer import WriteBufferMonitor
+from tb_common import CommandLog, bound_table, clear_backpressure, pattern, set_backpressure, setup, wait_until
+
+BEAT_BYTES = 16
+ID_COUNT = 64
+
+
+class RawPort:
+    """Bursts with any field values and strobes on one port, answered through the master's own response tracking"""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.master = env.axi[port]
+
+    def write(self, awid, addr, size, burst, beats, lock=0):
+        """Queue an AW and its W beats, given as (data, strobe) pairs; returns the event set at B"""
+        wif = self.master.write_if
+        done = Event()
+        aw = wif.aw_channel._transaction_obj()
+        aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst, aw.awlock = awid, addr, len(beats) - 1, size, burst, lock
+        wif.in_flight_operations += 1
+        wif._idle.clear()
+        wif.active_id[awid] += 1
+        wif.tag_context_manager.start_cmd(awid, AxiWriteRespCmd(addr, len(beats) << size, size, len(beats),
+                                                                AxiProt.NONSECURE, [len(beats)], done))
+        wif.aw_channel.send_nowait(aw)
+        for index, (data, strobe) in enumerate(beats):
+            w = wif.w_channel._transaction_obj()
+            w.wdata, w.wstrb, w.wlast = data, strobe, int(index == len(beats) - 1)
+            wif.w_channel.send_nowait(w)
+        return done
+
+    def read(self, arid, addr, length, size, burst, lock=0):
+        """Queue an AR; returns the event set at the last R beat"""
+        rif = self.master.read_if
+        done = Event()
+        ar = rif.ar_channel._transaction_obj()
+        ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst, ar.arlock = arid, addr, length - 1, size, burst, lock
+        rif.in_flight_operations += 1
+        rif._idle.clear()
+        rif.active_id[arid] += 1
+        rif.tag_context_manager.start_cmd(arid, AxiReadRespCmd(addr, length << size, size, length, AxiProt.NONSECURE,
+                                                               [length], done))
+        rif.ar_channel.send_nowait(ar)
+        return done
+
+
+def random_beats(rng, addr, length, size, burst, density=0.6):
+    """W beats with random data and random strobes on the active byte lanes only"""
+    beats = []
+    for beat in beat_addresses(addr, length, size, burst):
+        strobe = 0
+        for lane in beat_lanes(beat, size):
+            if rng.random() < density:
+                strobe |= 1 << lane
+        beats.append((rng.getrandbits(128), strobe))
+    return beats
+
+
+def full_beats(rng, addr, length, size, burst):
+    return random_beats(rng, addr, length, size, burst, density=1.0)
+
+
+async def wait_events(env, events, limit, what):
+    start = env.cycle
+    for event in events:
+        while not event.is_set():
+            if env.cycle - start > limit:
+                raise AssertionError(f"{what}: responses still missing after {limit} cycles")
+            await ClockCycles(env.dut.clk, 8)
+    return [event.data.resp for event in events]
+
+
+async def finish(env, checker, **kwargs):
+    checker.finish(env.cycle)
+    env.log.info(checker.report())
+    values = await env.final_checks(**kwargs)
+    assert not checker.error_count, checker.report()
+    return values
+
+
+@cocotb.test()
+async def test_narrow_unaligned_strobes(dut):
+    """Sparse strobes, narrow and unaligned INCR and WRAP bursts, and 4 KB crossings over reused buffer lines."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    checker = LineChecker(env)
+    rng = random.Random(501)
+    port = 2
+    raw = RawPort(env, port)
+    mask = env.part[port]
+    page = unmap(mask, owned_banks(mask)[1], 21, 0)
+
+    env.log.info("fill one 4 KB page with known data, so every later write lands on older contents")
+    assert (await env.axi[port].write(page, pattern(rng, PAGE_BYTES))).resp == AxiResp.OKAY
+
+    env.log.info("sparse-strobe writes of every beat size, unaligned starts, INCR and WRAP")
+    events = []
+    for trial in range(48):
+        size = rng.randrange(5)
+        nbytes = 1 << size
+        if rng.random() < 0.35:
+            length = rng.choice((2, 4, 8, 16))
+            start = page + rng.randrange(PAGE_BYTES // nbytes) * nbytes
+            burst = WRAP
+        else:
+            length = rng.randrange(1, 24)
+            start = page + rng.randrange(PAGE_BYTES - 256) + rng.randrange(nbytes)
+            burst = INCR
+        events.append(raw.write(trial % ID_COUNT, start, size, burst, random_beats(rng, start, length, size, burst)))
+        if len(events) % 6 == 0:
+            events.append(raw.read(trial % ID_COUNT, start - start % LINE_BYTES, 8, 4, INCR))
+    responses = await wait_events(env, events, 20_000, "sparse-strobe bursts")
+    assert set(responses) == {AxiResp.OKAY}, f"responses {sorted(set(responses))}"
+
+    env.log.info("INCR bursts that cross the 4 KB boundary and wrap inside the page")
+    events = []
+    for size in range(5):
+        nbytes = 1 << size
+        length = min(256, 3 * LINE_BYTES // nbytes + 5)
+        start = page + PAGE_BYTES - 2 * LINE_BYTES + 3 * nbytes
+        events.append(raw.write(40 + size, start, size, INCR, random_beats(rng, start, length, size, INCR, density=0.8)))
+        events.append(raw.read(40 + size, start, length, size, INCR))
+    responses = await wait_events(env, events, 20_000, "crossing bursts")
+    assert set(responses) == {AxiResp.OKAY}, f"responses {sorted(set(responses))}"
+
+    env.log.info("read the whole page back with full and narrow bursts")
+    for size in (4, 2, 0):
+        nbytes = 1 << size
+        events = [raw.read(size, page + offset, 256 // nbytes, size, INCR)
+                  for offset in range(0, PAGE_BYTES, 256)]
+        await wait_events(env, events, 20_000, "read back")
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_wrap_line_order(dut):
+    """WRAP bursts from every start beat take their lines in first-touch order, reads and writes."""
+    env = await setup(dut, "short_timing")
+    checker = LineChecker(env)
+    rng = random.Random(502)
+    port = 5
+    raw = RawPort(env, port)
+    mask = env.part[port]
+    base = unmap(mask, owned_banks(mask)[0], 9, 8)
+
+    for length in (2, 4, 8, 16):
+        for size in (4, 3):
+            total = length << size
+            events = []
+            for start_beat in range(length):
+                start = base + (start_beat << size)
+                events.append(raw.write(start_beat, start, size, WRAP, full_beats(rng, start, length, size, WRAP)))
+                events.append(raw.read(start_beat, start, length, size, WRAP))
+            env.log.info("WRAP of %d beats of %d bytes (%d bytes) from every start beat: %d bursts", length, 1 << size, total,
+                         len(events))
+            responses = await wait_events(env, events, 20_000, f"WRAP {length}x{1 << size}")
+            assert set(responses) == {AxiResp.OKAY}, f"responses {sorted(set(responses))}"
+    env.log.info("%d RD and %d WR paired with their lines", checker.stats["rd"], checker.stats["wr"])
+    await finish(env, checker)
+
+
+def error_cases(env, port, rng):
+    """(name, address, beats, AxSIZE, burst type, lock, expected response) for one port"""
+    mask = env.part[port]
+    inside = unmap(mask, owned_banks(mask)[0], 30, 0)
+    top = capacity(mask)
+    page = inside - inside % PAGE_BYTES
+    return [
+        ("two lines", inside + 0x80, 8, 4, INCR, 0, AxiResp.OKAY),
+        ("FIXED", inside + 0x40, 4, 4, FIXED, 0, AxiResp.SLVERR),
+        ("narrow unaligned", inside + 0x103, 9, 2, INCR, 0, AxiResp.OKAY),
+        ("beyond the capacity", top + 0x40, 4, 4, INCR, 0, AxiResp.DECERR),
+        ("reserved burst type", inside, 2, 4, RESERVED, 0, AxiResp.SLVERR),
+        ("exclusive", inside + 0x200, 4, 4, INCR, 1, AxiResp.OKAY),
+        ("WRAP of 3 beats", inside, 3, 4, WRAP, 0, AxiResp.SLVERR),
+        ("32-byte beats", inside, 2, 5, INCR, 0, AxiResp.SLVERR),
+        ("FIXED beyond the capacity", top, 2, 4, FIXED, 0, AxiResp.DECERR),
+        ("page revisit", page + 0x10, 256, 4, INCR, 0, AxiResp.SLVERR),
+        ("WRAP of 16 beats", inside + 0x330, 16, 4, WRAP, 0, AxiResp.OKAY),
+    ]
+
+
+@cocotb.test()
+async def test_error_bursts_keep_order(dut):
+    """Error bursts between normal ones, with many IDs and random back-pressure, are answered in AR and AW order."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    checker = LineChecker(env)
+    log = CommandLog(env)
+    rng = random.Random(503)
+    port = 6
+    raw = RawPort(env, port)
+    set_backpressure(env, random.Random(504), busy=0.5, ports=[port])
+    cases = error_cases(env, port, rng)
+    expected = []
+    events = []
+
+    for round_index in range(4):
+        order = list(cases)
+        rng.shuffle(order)
+        env.log.info("round %d: %s", round_index, ", ".join(name for name, *_ in order))
+        for index, (name, addr, length, size, burst, lock, resp) in enumerate(order):
+            ident = (ID_COUNT - 1 - index - 11 * round_index) % ID_COUNT
+            beats = full_beats(rng, addr, length, size, burst) if burst != FIXED else \
+                [(rng.getrandbits(128), 0xFFFF)] * length
+            events.append(raw.write(ident, addr, size, burst, beats, lock=lock))
+            events.append(raw.read(ident ^ 0x15, addr, length, size, burst, lock=lock))
+            expected += [(name, resp), (name, resp)]
+        responses = await wait_events(env, events, 40_000, f"round {round_index}")
+        wrong = [f"{name}: {seen.name}, expected {want.name}" for (name, want), seen in zip(expected, responses) if seen != want]
+        assert not wrong, "\n".join(wrong)
+    clear_backpressure(env)
+
+    env.log.info("%d bursts without DRAM access answered, %d RD and %d WR paired, %d DFI commands",
+                 checker.stats["no_access"], checker.stats["rd"], checker.stats["wr"], len(log.commands))
+    assert checker.stats["no_access"] >= 4 * 2 * 6, "fewer answers without DRAM access than bursts sent"
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_read_outstanding_limit(dut):
+    """With RREADY low a port holds 8 read bursts, error bursts included, and 8 read-return lines."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    checker = LineChecker(env)
+    log = CommandLog(env)
+    rng = random.Random(505)
+    port = 3
+    raw = RawPort(env, port)
+    master = env.axi[port]
+    mask = env.part[port]
+    bank = owned_banks(mask)[1]
+
+    def port_rds(since):
+        return [clock for clock, command in log.of("RD", since) if command["bank"] in owned_banks(mask)]
+
+    cases = [
+        ("single-line reads", [(unmap(mask, bank, 40, 2 * index), 4, 4, INCR) for index in range(12)], 8, 8),
+        ("FIXED reads", [(unmap(mask, bank, 40, index), 4, 4, FIXED) for index in range(12)], 8, 0),
+        ("four-line reads", [(unmap(mask, bank, 41, 4 * index), 16, 4, INCR) for index in range(3)], 3, 8),
+    ]
+    problems = []
+    for name, bursts, accepted_limit, rd_limit in cases:
+        master.read_if.r_channel.pause = True
+        reads = env.sb[port].counts["reads"]
+        since = 4 * env.cycle
+        events = [raw.read(index, addr, length, size, burst) for index, (addr, length, size, burst) in enumerate(bursts)]
+        await ClockCycles(dut.clk, 600)
+        accepted = env.sb[port].counts["reads"] - reads
+        rds = len(port_rds(since))
+        env.log.info("%s with RREADY low: %d of %d ARs accepted, %d RD on DFI", name, accepted, len(bursts), rds)
+        if accepted != accepted_limit:
+            problems.append(f"{name}: {accepted} ARs accepted with RREADY low, expected {accepted_limit}")
+        if rds != rd_limit:
+            problems.append(f"{name}: {rds} RDs on DFI with RREADY low, expected {rd_limit} (read-return buffer of 8 lines)")
+        master.read_if.r_channel.pause = False
+        await wait_events(env, events, 20_000, name)
+
+    env.log.info("write error bursts with BREADY low")
+    master.write_if.b_channel.pause = True
+    writes = env.sb[port].counts["writes"]
+    start = unmap(mask, bank, 42, 0)
+    events = [raw.write(index, start, 4, FIXED, [(rng.getrandbits(128), 0xFFFF)] * 2) for index in range(12)]
+    await ClockCycles(dut.clk, 600)
+    accepted = env.sb[port].counts["writes"] - writes
+    env.log.info("FIXED writes with BREADY low: %d of 12 AWs accepted", accepted)
+    if accepted != 8:
+        problems.append(f"FIXED writes: {accepted} AWs accepted with BREADY low, expected 8")
+    master.write_if.b_channel.pause = False
+    await wait_events(env, events, 20_000, "FIXED writes")
+    assert not problems, "\n".join(problems)
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_error_beats_wait_on_full_buffer(dut):
+    """W beats of bursts without DRAM access wait while all 8 write-buffer lines are taken."""
+    env = await setup(dut, "write_latency_max")
+    checker = LineChecker(env)
+    rng = random.Random(506)
+    port = 0
+    raw = RawPort(env, port)
+    monitor = WriteBufferMonitor(env, port)
+    monitor.arm()
+    mask = env.part[port]
+    banks = owned_banks(mask)
+
+    # Row misses on alternating banks keep the WRs slower than the W channel.
+    events = []
+    for index in range(60):
+        bank = banks[index % 2]
+        addr = unmap(mask, bank, 100 + index, (2 * index) % 120)
+        if index % 5 == 4:
+            burst, size, length = rng.choice(((FIXED, 4, 4), (WRAP, 4, 3), (RESERVED, 4, 2), (INCR, 5, 2)))
+            events.append(raw.write(index % ID_COUNT, addr, size, burst, [(rng.getrandbits(128), 0xFFFF)] * length))
+        else:
+            events.append(raw.write(index % ID_COUNT, addr, 4, INCR, full_beats(rng, addr, 8, 4, INCR)))
+    responses = await wait_events(env, events, 40_000, "writes")
+    monitor.arm(False)
+    buffer = monitor.buffer
+    env.log.info(buffer.report())
+    problems = []
+    if buffer.error_count:
+        problems.append(buffer.report())
+    if not buffer.stats["none_beats_full"]:
+        problems.append("no W beat of a burst without DRAM access met a full write buffer")
+    if responses.count(AxiResp.SLVERR) != 12:
+        problems.append(f"{responses.count(AxiResp.SLVERR)} SLVERR answers, expected 12")
+    assert not problems, "\n".join(problems)
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_partition_sizes(dut):
+    """Ports owning 16, 8, 4 and scattered banks: placement, capacity edges and DECERR of ports without banks."""
+    env = await setup(dut, "short_timing")
+    checker = LineChecker(env)
+    rng = random.Random(507)
+    tables = [
+        ("one port owns every bank", [0xFFFF] + [0] * 7),
+        ("two ports of 8 banks", [0x00FF, 0xFF00] + [0] * 6),
+        ("scattered masks", [0x8421, 0x0000, 0x4812, 0x0204, 0x1040, 0x0008, 0x0080, 0x2000]),
+    ]
+    problems = []
+    for name, part in tables:
+        env.log.info("partition table: %s %s", name, [f"0x{mask:04x}" for mask in part])
+        await env.drain()
+        await env.set_partition([0] * 8)
+        await env.set_partition(part)
+        await env.program_bounds(bound_table(env.params, part))
+        await env.undrain()
+
+        events = []
+        raws = {port: RawPort(env, port) for port in range(8)}
+        for port, mask in enumerate(part):
+            raw = raws[port]
+            top = capacity(mask)
+            if not mask:
+                events.append((port, AxiResp.DECERR, raw.read(1, 0, 4, 4, INCR)))
+                events.append((port, AxiResp.DECERR, raw.write(2, 0x40, 4, INCR, full_beats(rng, 0x40, 4, 4, INCR))))
+                continue
+
+            # lines in every owned bank, the first and last lines of the space, and the first line beyond it
+            for bank in owned_banks(mask):
+                addr = unmap(mask, bank, rng.randrange(1 << 16), rng.randrange(128))
+                events.append((port, AxiResp.OKAY, raw.write(3, addr, 4, INCR, full_beats(rng, addr, 4, 4, INCR))))
+                events.append((port, AxiResp.OKAY, raw.read(4, addr, 4, 4, INCR)))
+            for addr in (0, top - 2 * LINE_BYTES):
+                events.append((port, AxiResp.OKAY, raw.write(5, addr, 4, INCR, full_beats(rng, addr, 8, 4, INCR))))
+                events.append((port, AxiResp.OKAY, raw.read(6, addr, 8, 4, INCR)))
+            if top < 1 << 33:
+                events.append((port, AxiResp.DECERR, raw.read(7, top, 4, 4, INCR)))
+                events.append((port, AxiResp.DECERR, raw.write(8, top + 0x80, 4, INCR, full_beats(rng, top, 4, 4, INCR))))
+        await wait_events(env, [event for _, _, event in events], 40_000, name)
+        for port, want, event in events:
+            if event.data.resp != want:
+                problems.append(f"{name}: port {port} answered {event.data.resp.name}, expected {want.name}")
+        for sb in env.sb:
+            sb.check_dram(env.rank)
+    assert not problems, "\n".join(problems)
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_eight_ports_mixed_bursts(dut):
+    """Every port at once with random INCR, WRAP, narrow, sparse-strobe and error bursts under back-pressure."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    checker = LineChecker(env)
+    rng = random.Random(508)
+    set_backpressure(env, random.Random(509), busy=0.3)
+
+    async def port_traffic(port, seed, count):
+        local = random.Random(seed)
+        raw = RawPort(env, port)
+        mask = env.part[port]
+        banks = owned_banks(mask)
+        pending = []
+        for index in range(count):
+            bank = local.choice(banks)
+            row = local.randrange(6)
+            base = unmap(mask, bank, row, local.randrange(96))
+            kind = local.random()
+            ident = local.randrange(ID_COUNT)
+            if kind < 0.08:
+                burst, size, length = local.choice(((FIXED, 4, 2), (WRAP, 4, 5), (INCR, 6, 1)))
+                addr = base
+            elif kind < 0.12:
+                burst, size, length, addr = INCR, 4, 4, capacity(mask) + base % PAGE_BYTES
+            elif kind < 0.35:
+                size = local.randrange(5)
+                burst, length = WRAP, local.choice((2, 4, 8, 16))
+                addr = base + (local.randrange(16) << size)
+            else:
+                size = local.choice((4, 4, 3, 2, 0))
+                burst, length = INCR, local.randrange(1, 20)
+                addr = base + local.randrange(LINE_BYTES)
+            if local.random() < 0.5:
+                pending.append(raw.write(ident, addr, size, burst, random_beats(local, addr, length, size, burst)))
+            else:
+                pending.append(raw.read(ident, addr, length, size, burst))
+            if len(pending) >= 6:
+                await wait_events(env, pending[:1], 20_000, f"port {port}")
+                pending.pop(0)
+        await wait_events(env, pending, 20_000, f"port {port}")
+
+    tasks = [cocotb.start_soon(port_traffic(port, rng.getrandbits(32), 30)) for port in range(8)]
+    for task in tasks:
+        await task
+    clear_backpressure(env)
+    await wait_until(env, lambda: all(sb.idle() for sb in env.sb), 5_000, "every port idle")
+    env.log.info(env.summary())
+    await finish(env, checker)
