@@ -10,7 +10,8 @@ API
     PortScoreboard(port, mask, background=None)
         mask: the port's bank mask. background(bank, row, col_burst) -> 64
         bytes gives the contents of never-written lines; None leaves them
-        unchecked.
+        unchecked. check_wlast (default True) can be cleared for stimulus
+        that drives WLAST wrong on purpose.
     on_aw(cycle, awid, addr, length, size, burst), on_w(cycle, data, strb, last),
     on_b(cycle, bid, resp), on_ar(cycle, arid, addr, length, size, burst),
     on_r(cycle, rid, data, resp, last)
@@ -58,6 +59,7 @@ class PortScoreboard:
         self.read_latencies = []
         self.write_latencies = []
         self.error_lines = {}
+        self.check_wlast = True
         self.reset()
 
     def reset(self):
@@ -130,7 +132,7 @@ class PortScoreboard:
         record = self.w_queue[0]
         index = record["index"]
         beat = record["beats"][index]
-        if bool(last) != (index == record["length"] - 1):
+        if self.check_wlast and bool(last) != (index == record["length"] - 1):
             self._error(cycle, f"W beat {index} of {record['length']} with wlast {last}")
 
         if not record["no_access"]:

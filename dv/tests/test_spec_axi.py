@@ -1,12 +1,14 @@
 """AXI port rules of the interface specification"""
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, Event
 from cocotbext.axi import AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
 
+from env import regs
 from env.address import (FIXED, INCR, LINE_BYTES, PAGE_BYTES, RESERVED, WRAP, beat_addresses, beat_lanes, capacity,
                          owned_banks, unmap)
 from env.scoreboard import LineChecker
@@ -20,27 +22,56 @@ ID_COUNT = 64
 class RawPort:
     """Bursts with any field values and strobes on one port, answered through the master's own response tracking"""
 
-    def __init__(self, env, port):
+    def __init__(self, env, port, sideband=None):
         self.env = env
         self.port = port
         self.master = env.axi[port]
+        self.sideband = sideband
+        self.backlog = {}
+        self.pumps = {}
 
-    def write(self, awid, addr, size, burst, beats, lock=0):
-        """Queue an AW and its W beats, given as (data, strobe) pairs; returns the event set at B"""
+    def _ignored_fields(self, request, prefix):
+        """Random cache, protection and QoS values, which the port ignores"""
+        if self.sideband is not None:
+            for name, bits in (("cache", 4), ("prot", 3), ("qos", 4)):
+                setattr(request, prefix + name, self.sideband.getrandbits(bits))
+
+    def _push(self, channel, items):
+        """Send items on a channel in order from a background task, so that a full channel queue never blocks the caller"""
+        queue = self.backlog.setdefault(id(channel), deque())
+        queue.extend(items)
+        pump = self.pumps.get(id(channel))
+        if pump is None or pump.done():
+            self.pumps[id(channel)] = cocotb.start_soon(self._pump(channel, queue))
+
+    @staticmethod
+    async def _pump(channel, queue):
+        while queue:
+            await channel.send(queue.popleft())
+
+    def write(self, awid, addr, size, burst, beats, lock=0, last=None):
+        """Queue an AW and its W beats, given as (data, strobe) pairs; returns the event set at B
+
+        last, when given, lists the WLAST value of every beat.
+        """
         wif = self.master.write_if
         done = Event()
         aw = wif.aw_channel._transaction_obj()
         aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst, aw.awlock = awid, addr, len(beats) - 1, size, burst, lock
+        self._ignored_fields(aw, "aw")
         wif.in_flight_operations += 1
         wif._idle.clear()
         wif.active_id[awid] += 1
         wif.tag_context_manager.start_cmd(awid, AxiWriteRespCmd(addr, len(beats) << size, size, len(beats),
                                                                 AxiProt.NONSECURE, [len(beats)], done))
-        wif.aw_channel.send_nowait(aw)
+        self._push(wif.aw_channel, [aw])
+        beats_out = []
         for index, (data, strobe) in enumerate(beats):
             w = wif.w_channel._transaction_obj()
-            w.wdata, w.wstrb, w.wlast = data, strobe, int(index == len(beats) - 1)
-            wif.w_channel.send_nowait(w)
+            w.wdata, w.wstrb = data, strobe
+            w.wlast = int(index == len(beats) - 1) if last is None else last[index]
+            beats_out.append(w)
+        self._push(wif.w_channel, beats_out)
         return done
 
     def read(self, arid, addr, length, size, burst, lock=0):
@@ -49,12 +80,13 @@ class RawPort:
         done = Event()
         ar = rif.ar_channel._transaction_obj()
         ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst, ar.arlock = arid, addr, length - 1, size, burst, lock
+        self._ignored_fields(ar, "ar")
         rif.in_flight_operations += 1
         rif._idle.clear()
         rif.active_id[arid] += 1
         rif.tag_context_manager.start_cmd(arid, AxiReadRespCmd(addr, length << size, size, length, AxiProt.NONSECURE,
                                                                [length], done))
-        rif.ar_channel.send_nowait(ar)
+        self._push(rif.ar_channel, [ar])
         return done
 
 
@@ -374,7 +406,7 @@ async def test_partition_sizes(dut):
 
 @cocotb.test()
 async def test_eight_ports_mixed_bursts(dut):
-    """Every port at once with random INCR, WRAP, narrow, sparse-strobe and error bursts under back-pressure."""
+    """Every port at once with random INCR, WRAP, narrow, sparse-strobe and error bursts, random cache, protection and QoS values, under back-pressure."""
     env = await setup(dut, "ddr4_2933_jedec")
     checker = LineChecker(env)
     rng = random.Random(508)
@@ -382,7 +414,7 @@ async def test_eight_ports_mixed_bursts(dut):
 
     async def port_traffic(port, seed, count):
         local = random.Random(seed)
-        raw = RawPort(env, port)
+        raw = RawPort(env, port, sideband=random.Random(seed + 1))
         mask = env.part[port]
         banks = owned_banks(mask)
         pending = []
@@ -420,4 +452,92 @@ async def test_eight_ports_mixed_bursts(dut):
     clear_backpressure(env)
     await wait_until(env, lambda: all(sb.idle() for sb in env.sb), 5_000, "every port idle")
     env.log.info(env.summary())
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_wlast_ignored(dut):
+    """WLAST is not used: bursts end after their length whatever WLAST says, normal and error bursts alike."""
+    env = await setup(dut, "short_timing")
+    checker = LineChecker(env)
+    rng = random.Random(510)
+    port = 7
+    raw = RawPort(env, port)
+    env.sb[port].check_wlast = False
+    mask = env.part[port]
+    base = unmap(mask, owned_banks(mask)[1], 11, 16)
+    problems = []
+
+    cases = [
+        ("WLAST never set", base, 8, 4, INCR, [0] * 8, AxiResp.OKAY),
+        ("WLAST on every beat", base + 0x100, 6, 4, INCR, [1] * 6, AxiResp.OKAY),
+        ("WLAST on the first beat", base + 0x204, 12, 2, INCR, [1] + [0] * 11, AxiResp.OKAY),
+        ("WRAP, WLAST on beat 2", base + 0x330, 4, 4, WRAP, [0, 0, 1, 0], AxiResp.OKAY),
+        ("FIXED, WLAST never set", base, 4, 4, FIXED, [0] * 4, AxiResp.SLVERR),
+        ("beyond the capacity, WLAST on every beat", capacity(mask) + 0x40, 3, 4, INCR, [1] * 3, AxiResp.DECERR),
+    ]
+    events = []
+    for name, addr, length, size, burst, last, resp in cases:
+        env.log.info("%s: %d beats of %d bytes", name, length, 1 << size)
+        events.append((name, resp, raw.write(len(events), addr, size, burst, random_beats(rng, addr, length, size, burst, 0.9), last=last)))
+        events.append((name, resp, raw.write(len(events), addr, size, burst, full_beats(rng, addr, length, size, burst))))
+        events.append((name, resp, raw.read(len(events), addr, length, size, burst)))
+    await wait_events(env, [event for _, _, event in events], 20_000, "bursts with WLAST driven wrong")
+    for name, want, event in events:
+        if event.data.resp != want:
+            problems.append(f"{name}: answered {event.data.resp.name}, expected {want.name}")
+    assert not problems, "\n".join(problems)
+    await finish(env, checker)
+
+
+@cocotb.test()
+async def test_ready_low_during_reconfiguration(dut):
+    """Every AXI ready output stays low while a reconfiguration runs, with requests waiting on every port."""
+    env = await setup(dut, "ddr4_2933_jedec")
+    checker = LineChecker(env)
+    log = CommandLog(env)
+    rng = random.Random(511)
+    p = env.params
+    problems = []
+    readies = [getattr(dut, f"axi{port}_{name}") for port in range(8) for name in ("awready", "wready", "arready")]
+
+    for name, register, value in (("mode register", "MR[1]", p.mr[1]), ("partition", "PART[3]", env.part[3])):
+        env.log.info("%s write while drained, then requests on every port", name)
+        await env.drain()
+        await env.write_drain_only(register, value)
+        tasks = []
+        for port in range(8):
+            mask = env.part[port]
+            addr = unmap(mask, owned_banks(mask)[0], 50 + port, rng.randrange(120))
+            tasks.append(cocotb.start_soon(env.axi[port].write(addr, pattern(rng, LINE_BYTES))))
+            tasks.append(cocotb.start_soon(env.axi[port].read(addr + LINE_BYTES, LINE_BYTES)))
+        await ClockCycles(dut.clk, 40)
+
+        # Watch the ready outputs from the end of the CTRL write that clears DRAIN_REQ.
+        high = []
+
+        def watch(cycle):
+            if not high and any(int(signal.value) for signal in readies):
+                high.append(cycle)
+
+        since = 4 * env.cycle
+        await env.write_reg("CTRL", env.ctrl_value())
+        env.cycle_listeners.append(watch)
+        await env.wait_status(regs.STATUS_RESEQ_BUSY, value=0)
+        for task in tasks:
+            await task
+        env.cycle_listeners.remove(watch)
+
+        prea = log.of("PREA", since)
+        mrs = log.of("MRS", since)
+        if not prea:
+            problems.append(f"{name}: no PREA after DRAIN_REQ was cleared")
+            continue
+        end = (mrs[-1][0] + p.tMOD) // 4 if mrs else (prea[0][0] + p.tRP) // 4
+        env.log.info("%s: PREA at clock %d, %d MRS, reconfiguration over by cycle %d, first ready in cycle %s",
+                     name, prea[0][0], len(mrs), end, high[0] if high else None)
+        if not high or high[0] < end:
+            problems.append(f"{name}: a ready output was high in cycle {high[0] if high else None}, "
+                            f"before the reconfiguration ended in cycle {end}")
+    assert not problems, "\n".join(problems)
     await finish(env, checker)

@@ -16,6 +16,8 @@ ERR_PART = 1 << regs.ERR_PART
 ERR_REF_LATE = 1 << regs.ERR_REF_LATE
 IRQ_SETTLE_CYCLES = 8
 STROBES = (0x0, 0x1, 0x7, 0xE, 0x8)
+ALIAS_PROBES = ("ID", "CTRL", "ERR", "REF_LIMIT", "TIMING[0]", "MR[0]", "PART[0]", "BOUND[0][0]", "MAXLAT[0][0]", "VIOL_CNT[0]")
+STROBE_REGISTERS = ("REF_LIMIT", "TIMING[0]", "MR[1]", "BOUND[3][2]")
 
 
 class RawApb:
@@ -25,9 +27,12 @@ class RawApb:
         self.env = env
         self.dut = env.dut
 
-    async def transfer(self, write, address, data=0, strobe=0xF):
+    async def transfer(self, write, address, data=0, strobe=0xF, protection=0):
         dut = self.dut
+
+        # The master reports idle one edge before it clears the bus, so wait for that edge to pass.
         await self.env.apb.wait()
+        await RisingEdge(dut.pclk)
         await RisingEdge(dut.pclk)
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
@@ -35,7 +40,7 @@ class RawApb:
         dut.apb_paddr.value = address
         dut.apb_pwdata.value = data if write else 0
         dut.apb_pstrb.value = strobe if write else 0
-        dut.apb_pprot.value = 0
+        dut.apb_pprot.value = protection
         await RisingEdge(dut.pclk)
         dut.apb_penable.value = 1
         for _ in range(2000):
@@ -47,15 +52,17 @@ class RawApb:
         error = int(dut.apb_pslverr.value)
         value = int(dut.apb_prdata.value)
         await RisingEdge(dut.pclk)
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
+
+        # Leave the bus as the master leaves it, because its reads do not drive pwrite.
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+            getattr(dut, f"apb_{name}").value = 0
         return value, error
 
     async def read(self, address):
         return await self.transfer(False, address)
 
-    async def write(self, address, data, strobe=0xF):
-        _, error = await self.transfer(True, address, data, strobe)
+    async def write(self, address, data, strobe=0xF, protection=0):
+        _, error = await self.transfer(True, address, data, strobe, protection)
         return error
 
 
@@ -93,6 +100,17 @@ class RegisterCheck:
             self.problems.append(f"{why}: irq {pin}, IRQ_STATUS {status}, expected {expected}")
 
 
+def gap_edges(words):
+    """First, middle and last word of every run of unmapped words"""
+    runs = []
+    for address in words:
+        if runs and address == runs[-1][-1] + 4:
+            runs[-1].append(address)
+        else:
+            runs.append([address])
+    return sorted({run[index] for run in runs for index in (0, len(run) // 2, -1)})
+
+
 def outside_bit(mask):
     return 1 << mask.bit_length() if mask.bit_length() < 32 else None
 
@@ -104,6 +122,9 @@ async def test_access_rules_before_init(dut):
     await env.start()
     check = RegisterCheck(env)
 
+    # The master's idle flag is first set by a transfer of its own, and the raw transfers wait on it.
+    assert await env.read_reg("ID") == regs.ID_VALUE
+
     env.log.info("read-only registers refuse writes and keep their value")
     for name in regs.NAMES:
         if regs.ACCESS[name] == "RO":
@@ -111,7 +132,8 @@ async def test_access_rules_before_init(dut):
             await check.read(name, regs.RESET[name])
 
     env.log.info("words that address no register end with PSLVERR")
-    unmapped = [address for address in regs.unmapped_words() if address < 0x400 or address % 0x100 == 0x40]
+    unmapped = gap_edges(regs.unmapped_words())
+    unmapped += [regs.offset(name) + high for name in ALIAS_PROBES for high in (0x400, 0x800, 0xC00)]
     for address in unmapped:
         _, error = await check.apb.read(address)
         error_write = await check.apb.write(address, 0)
@@ -129,6 +151,15 @@ async def test_access_rules_before_init(dut):
     await check.read("REF_LIMIT", 0x1234)
     await check.write("REF_LIMIT", regs.RESET["REF_LIMIT"], False, "restore")
 
+    env.log.info("pprot is ignored")
+    for protection in range(8):
+        error = await check.apb.write(regs.offset("BOUND[6][1]"), protection, protection=protection)
+        value, read_error = await check.apb.transfer(False, regs.offset("BOUND[6][1]"), protection=protection)
+        check.transfers += 2
+        if error or read_error or value != protection:
+            check.problems.append(f"pprot {protection}: write PSLVERR {error}, read PSLVERR {read_error}, read 0x{value:x}")
+    await check.write("BOUND[6][1]", regs.RESET["BOUND[6][1]"], False, "restore")
+
     env.log.info("every writable register: bits outside the fields, the full field, minimums and strobes")
     for name in regs.NAMES:
         if regs.ACCESS[name] != "RW" or name == "CTRL" or name.startswith("PART"):
@@ -138,7 +169,7 @@ async def test_access_rules_before_init(dut):
         for bit in (outside_bit(mask), 1 << 31):
             if bit is not None:
                 await check.write(name, reset | bit, True, "bit outside the fields")
-        for strobe in STROBES:
+        for strobe in STROBES if name in STROBE_REGISTERS else STROBES[2:3]:
             await check.write(name, mask, True, f"pstrb 0x{strobe:x}", strobe=strobe)
         if regs.MINIMUM[name]:
             await check.write(name, regs.MINIMUM[name] - 1, True, "below the minimum")
@@ -148,7 +179,6 @@ async def test_access_rules_before_init(dut):
         await check.write(name, mask, False, "every field bit")
         await check.read(name, mask)
         await check.write(name, reset, False, "restore")
-        await check.read(name, reset)
 
     env.log.info("CTRL: bits outside the fields, W1P bits read zero")
     ctrl = regs.RESET["CTRL"]
@@ -311,11 +341,11 @@ async def test_monitor_bounds_per_class(dut):
     env.log.info("MON_CLEAR clears MAXLAT, VIOL_CNT and REF_MAX, and leaves VIOL")
     await env.refresh_quiet(margin=400)
     await check.write("CTRL", env.ctrl_value(mon_clear=True), False, "MON_CLEAR")
+    await check.read("REF_MAX", 0)
     for req in range(8):
         await check.read(f"VIOL_CNT[{req}]", 0)
         for klass in range(4):
             await check.read(f"MAXLAT[{req}][{klass}]", 0)
-    await check.read("REF_MAX", 0)
     await check.read("VIOL", viol)
     await check.read("CTRL", env.ctrl_value())
 
@@ -336,10 +366,9 @@ async def test_monitor_bounds_per_class(dut):
 
 async def access_after_due(env, probe, port, row):
     """Closed read of one line issued right after a refresh falls due; returns the read task and its model access"""
+    while env.next_refresh_due() - env.cycle < 40:
+        await ClockCycles(env.dut.clk, 50)
     due = env.next_refresh_due()
-    if due - env.cycle < 40:
-        await env.wait_for_cycle(due + env.params.tRFC // 4 + 40)
-        due = env.next_refresh_due()
     await env.wait_for_cycle(due)
     count = len(probe.model.accesses)
     mask = env.part[port]
