@@ -13,7 +13,8 @@ from env.address import (FIXED, INCR, LINE_BYTES, PAGE_BYTES, RESERVED, WRAP, be
                          owned_banks, unmap)
 from env.scoreboard import LineChecker
 from env.write_buffer import WriteBufferMonitor
-from tb_common import CommandLog, bound_table, clear_backpressure, pattern, set_backpressure, setup, wait_until
+from tb_common import (CommandLog, bound_table, clear_backpressure, pattern, random_pause, set_backpressure, setup,
+                       wait_until)
 
 BEAT_BYTES = 16
 ID_COUNT = 64
@@ -263,7 +264,7 @@ async def test_error_bursts_keep_order(dut):
 
 @cocotb.test()
 async def test_read_outstanding_limit(dut):
-    """With RREADY low a port holds 8 read bursts, error bursts included, and 8 read-return lines."""
+    """With RREADY low a port holds 8 read bursts, error bursts included, and 8 read-return lines, a WRAP burst's first line until its last beat."""
     env = await setup(dut, "ddr4_2933_jedec")
     checker = LineChecker(env)
     log = CommandLog(env)
@@ -281,6 +282,7 @@ async def test_read_outstanding_limit(dut):
         ("single-line reads", [(unmap(mask, bank, 40, 2 * index), 4, 4, INCR) for index in range(12)], 8, 8),
         ("FIXED reads", [(unmap(mask, bank, 40, index), 4, 4, FIXED) for index in range(12)], 8, 0),
         ("four-line reads", [(unmap(mask, bank, 41, 4 * index), 16, 4, INCR) for index in range(3)], 3, 8),
+        ("WRAP reads back to their first line", [(unmap(mask, bank, 43, 4 * index) + 0x20, 16, 4, WRAP) for index in range(4)], 4, 8),
     ]
     problems = []
     for name, bursts, accepted_limit, rd_limit in cases:
@@ -296,8 +298,23 @@ async def test_read_outstanding_limit(dut):
             problems.append(f"{name}: {accepted} ARs accepted with RREADY low, expected {accepted_limit}")
         if rds != rd_limit:
             problems.append(f"{name}: {rds} RDs on DFI with RREADY low, expected {rd_limit} (read-return buffer of 8 lines)")
+
+        # Release RREADY slowly, so that every freed return line is taken again at once.
+        master.read_if.r_channel.set_pause_generator(random_pause(random.Random(name), 0.7))
         master.read_if.r_channel.pause = False
         await wait_events(env, events, 20_000, name)
+        master.read_if.r_channel.clear_pause_generator()
+
+    env.log.info("W beats offered before their AW")
+    master.write_if.aw_channel.pause = True
+    beats = env.sb[port].counts["w_beats"]
+    start = unmap(mask, bank, 44, 0)
+    events = [raw.write(index, start + index * LINE_BYTES, 4, INCR, full_beats(rng, start, 4, 4, INCR)) for index in range(2)]
+    await ClockCycles(dut.clk, 100)
+    if env.sb[port].counts["w_beats"] != beats:
+        problems.append(f"{env.sb[port].counts['w_beats'] - beats} W beats accepted before their AW")
+    master.write_if.aw_channel.pause = False
+    await wait_events(env, events, 20_000, "writes with late AW")
 
     env.log.info("write error bursts with BREADY low")
     master.write_if.b_channel.pause = True
@@ -315,9 +332,46 @@ async def test_read_outstanding_limit(dut):
     await finish(env, checker)
 
 
+class AwReadyWatch:
+    """AWREADY of an open port against the count of write bursts outstanding at the start of each cycle"""
+
+    def __init__(self, env, port, limit=8):
+        self.env = env
+        self.port = port
+        self.limit = limit
+        self.signal = getattr(env.dut, f"axi{port}_awready")
+        self.accepted = 0
+        self.answered = 0
+        self.outstanding = 0
+        self.problems = []
+        self.cycles = 0
+        self.full = 0
+        env.axi_listeners.append(self.on_axi)
+        env.cycle_listeners.append(self.on_cycle)
+
+    def on_axi(self, port, channel, cycle, fields):
+        if port == self.port and channel == "aw":
+            self.accepted += 1
+        elif port == self.port and channel == "b":
+            self.answered += 1
+
+    def on_cycle(self, cycle):
+        ready = int(self.signal.value)
+        expected = int(self.outstanding < self.limit)
+        self.cycles += 1
+        self.full += self.outstanding >= self.limit
+        if ready != expected:
+            self.problems.append(f"cycle {cycle}: AWREADY {ready} with {self.outstanding} write bursts outstanding")
+        self.outstanding = self.accepted - self.answered
+
+    def stop(self):
+        self.env.axi_listeners.remove(self.on_axi)
+        self.env.cycle_listeners.remove(self.on_cycle)
+
+
 @cocotb.test()
 async def test_error_beats_wait_on_full_buffer(dut):
-    """W beats of bursts without DRAM access wait while all 8 write-buffer lines are taken."""
+    """W beats of bursts without DRAM access wait while all 8 write-buffer lines are taken, and AWREADY follows only the outstanding count."""
     env = await setup(dut, "write_latency_max")
     checker = LineChecker(env)
     rng = random.Random(506)
@@ -325,6 +379,7 @@ async def test_error_beats_wait_on_full_buffer(dut):
     raw = RawPort(env, port)
     monitor = WriteBufferMonitor(env, port)
     monitor.arm()
+    awready = AwReadyWatch(env, port)
     mask = env.part[port]
     banks = owned_banks(mask)
 
@@ -340,9 +395,13 @@ async def test_error_beats_wait_on_full_buffer(dut):
             events.append(raw.write(index % ID_COUNT, addr, 4, INCR, full_beats(rng, addr, 8, 4, INCR)))
     responses = await wait_events(env, events, 40_000, "writes")
     monitor.arm(False)
+    awready.stop()
     buffer = monitor.buffer
     env.log.info(buffer.report())
-    problems = []
+    env.log.info("AWREADY judged in %d cycles, %d with 8 writes outstanding", awready.cycles, awready.full)
+    problems = list(awready.problems[:20])
+    if not awready.full:
+        problems.append("no cycle with 8 write bursts outstanding")
     if buffer.error_count:
         problems.append(buffer.report())
     if not buffer.stats["none_beats_full"]:

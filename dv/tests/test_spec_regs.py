@@ -117,7 +117,7 @@ def outside_bit(mask):
 
 @cocotb.test()
 async def test_access_rules_before_init(dut):
-    """Read-only, unmapped and reserved addresses, fields, minimums, strobes, W1C and W1P before the first initialization."""
+    """Read-only, unmapped and reserved addresses, fields, minimums, strobes, W1C and W1P before the first initialization, and writes during it."""
     env = Env(dut, param_sets.load("ddr4_2933_jedec"), seed=SEED)
     await env.start()
     check = RegisterCheck(env)
@@ -233,13 +233,67 @@ async def test_access_rules_before_init(dut):
     restored = {"VIOL_IRQ_EN": 0, "ERR_IRQ_EN": ERR_PART}
     for name in regs.NAMES:
         await check.read(name, restored.get(name, regs.RESET[name]))
+
+    env.log.info("INIT_START and drain-only writes during the first initialization")
+    await env.program()
+    env.checker.set_train_en(env.train_en)
+    await env.write_reg("CTRL", env.ctrl_value(init_start=True))
+    await env.wait_status(regs.STATUS_INIT_BUSY, limit=2000)
+    await check.write("CTRL", env.ctrl_value(init_start=True), True, "INIT_START while initializing")
+    await check.write("tRCD", env.params.tRCD, True, "drain-only while initializing")
+    await check.write("PART[0]", part[0] | part[1], True, "overlapping, drain-only while initializing")
+    await check.read("ERR", 0)
+    await check.read("CTRL", env.ctrl_value())
+    await env.wait_status(regs.STATUS_INIT_DONE, limit=20_000)
+    if env.checker.stats["init_sequences"] != 1:
+        check.problems.append(f"{env.checker.stats['init_sequences']} initializations, expected one")
     env.log.info("%d APB transfers, %d problems", check.transfers, len(check.problems))
     assert not check.problems, "\n".join(check.problems[:60])
+    await env.final_checks()
+
+
+# Cycles allowed between a STATUS bit changing in the core and the APB read that can see it
+STATUS_LAG = 12
+
+
+async def check_ref_pending(env, check, refreshes):
+    """Poll STATUS around refreshes and judge REF_PENDING where the read lies clearly inside or outside a pending time"""
+    checker = env.checker
+    p = env.params
+    samples = []
+    windows = []
+    for _ in range(refreshes):
+        while env.next_refresh_due() - env.cycle < 60:
+            await ClockCycles(env.dut.clk, 40)
+        due = env.next_refresh_due()
+        done = checker.refs_done
+        await env.wait_for_cycle(due - 60)
+        ref_end = None
+        while ref_end is None or env.cycle < ref_end + 60:
+            start = env.cycle
+            value = await check.read("STATUS")
+            samples.append((start, env.cycle, (value >> regs.STATUS_REF_PENDING) & 1))
+            if ref_end is None and checker.refs_done != done:
+                ref_end = -(-(checker.last_ref + p.tRFC) // 4)
+        windows.append((due, ref_end))
+
+    decided = {0: 0, 1: 0}
+    for start, end, bit in samples:
+        inside = any(due <= start - STATUS_LAG and end < ref_end for due, ref_end in windows)
+        outside = all(end + STATUS_LAG < due or start - STATUS_LAG >= ref_end for due, ref_end in windows)
+        if inside or outside:
+            decided[int(inside)] += 1
+            if bit != int(inside):
+                check.problems.append(f"STATUS read in cycles {start} to {end} has REF_PENDING {bit}, "
+                                      f"pending times {windows}")
+    env.log.info("pending times %s, %d reads judged pending and %d judged not pending", windows, decided[1], decided[0])
+    if decided[0] < 2 or decided[1] < 2:
+        check.problems.append(f"stimulus missed: only {decided} STATUS reads fell clearly inside or outside a pending time")
 
 
 @cocotb.test()
 async def test_writes_while_running(dut):
-    """Drain-only registers refuse writes while traffic runs, other registers take them, and a refused INIT_START refuses the whole CTRL write."""
+    """Drain-only registers refuse writes while traffic runs, other registers take them, a refused INIT_START refuses the whole CTRL write, and STATUS.REF_PENDING follows the pending time."""
     env = await setup(dut, "ddr4_2933_jedec")
     check = RegisterCheck(env)
     traffic = [TrafficPort(env, port, random.Random(600 + port), 30, write_rate=0.3).start() for port in (0, 3, 6)]
@@ -275,6 +329,9 @@ async def test_writes_while_running(dut):
         check.problems.append(f"STATUS 0x{status:x} after the refused CTRL writes")
     for port in traffic:
         await port.join()
+
+    env.log.info("STATUS.REF_PENDING polled across two refreshes")
+    await check_ref_pending(env, check, refreshes=2)
 
     env.log.info("drain-only registers while drained")
     await env.drain()
@@ -382,12 +439,42 @@ async def access_after_due(env, probe, port, row):
 
 @cocotb.test()
 async def test_monitor_enable_and_bound_in_flight(dut):
-    """MON_EN gates counting, an excess while it is clear is never counted, and a BOUND write takes effect at once."""
+    """A latency at its bound is not counted and one over it is, MON_EN gates counting, an excess while it is clear is never counted, and a BOUND write takes effect at once."""
     env, probe, calculated = await model_setup(dut, "ddr4_2933_jedec")
     check = RegisterCheck(env)
     closed_read = regs.CLASS_CLOSED_RD
     quiet = env.ctrl_value() & ~(1 << regs.CTRL_MON_EN)
     rng = random.Random(630)
+
+    env.log.info("a row-hit read at exactly its bound, then one cycle over it")
+    port = 5
+    mask = env.part[port]
+    addr = unmap(mask, owned_banks(mask)[0], 60, 3)
+    bounds = list(calculated[port])
+    counted = 0
+    for step in ("measure", "at", "over"):
+        if step != "measure":
+            bounds[regs.CLASS_OPEN_RD] = hit_latency - (step == "over")
+            await env.write_reg(f"BOUND[{port}][{regs.CLASS_OPEN_RD}]", bounds[regs.CLASS_OPEN_RD])
+        await env.refresh_quiet(margin=300)
+        before = len(probe.model.completed)
+        await env.axi[port].read(addr, LINE)
+        await env.axi[port].read(addr, LINE)
+        accesses = [access for access in probe.model.completed[before:] if access.req == port]
+        env.log.info("%s: %s", step, accesses)
+        hit = accesses[-1]
+        if hit.klass != regs.CLASS_OPEN_RD:
+            check.problems.append(f"stimulus missed: the second read is not an open read, {hit}")
+        if step == "measure":
+            hit_latency = hit.latency
+            continue
+        if hit.latency != hit_latency:
+            check.problems.append(f"stimulus missed: row-hit latency {hit.latency}, {hit_latency} before")
+        counted += sum(1 for access in accesses if access.latency > bounds[access.klass])
+        await check.read(f"VIOL_CNT[{port}]", counted)
+        await check.read("VIOL", int(bool(counted)) << port)
+    await check.write("VIOL", 1 << port, False, "clear")
+    await env.write_reg(f"BOUND[{port}][{regs.CLASS_OPEN_RD}]", calculated[port][regs.CLASS_OPEN_RD])
 
     env.log.info("traffic with MON_EN clear and bounds of 0 on requestor 1")
     await check.write("CTRL", quiet, False, "MON_EN clear")
@@ -495,16 +582,28 @@ async def test_ref_limit_and_ref_max(dut):
     check = RegisterCheck(env)
     log = RefreshLog(env)
     period = env.params.tREFI // 4 + 200
-    traffic = [TrafficPort(env, port, random.Random(640 + port), 40, write_rate=0.3, hit_rate=0.2).start() for port in range(8)]
 
-    env.log.info("REF_LIMIT 0: every refresh is late")
-    await check.write("REF_LIMIT", 0, False, "zero")
+    env.log.info("REF_LIMIT at the delay of a refresh on an idle controller, then one below it")
+    await log.wait(1, period)
+    idle = log.delays[-1][1]
+    await check.write("REF_LIMIT", idle, False, "the idle delay")
+    since = len(log.delays)
     await log.wait(2, 2 * period)
-    await check.read("ERR", ERR_REF_LATE)
+    delays = [delay for _, delay in log.delays[since:]]
+    env.log.info("idle due-to-REF delay %d cycles, next delays %s", idle, delays)
+    if idle < 1 or idle not in delays:
+        check.problems.append(f"stimulus missed: idle delays {idle} then {delays}, no refresh at exactly REF_LIMIT")
+    await check.read("ERR", ERR_REF_LATE if any(delay > idle for delay in delays) else 0)
+    await check.write("REF_LIMIT", idle - 1, False, "one below the idle delay")
+    since = len(log.delays)
+    await log.wait(1, period)
+    delays = [delay for _, delay in log.delays[since:]]
+    await check.read("ERR", ERR_REF_LATE if any(delay > idle - 1 for delay in delays) else 0)
     await check.irq(1, "ERR.REF_LATE set and enabled")
     await check.write("ERR_IRQ_EN", 0xF ^ ERR_REF_LATE, False, "ERR.REF_LATE enable clear")
     await check.irq(0, "ERR.REF_LATE set, its enable clear")
     await check.write("ERR_IRQ_EN", 0xF, False, "restore")
+    traffic = [TrafficPort(env, port, random.Random(640 + port), 40, write_rate=0.3, hit_rate=0.2).start() for port in range(8)]
 
     env.log.info("REF_LIMIT at the largest delay seen so far")
     await log.wait(1, period)
