@@ -256,8 +256,11 @@ async def test_access_rules_before_init(dut):
 STATUS_LAG = 12
 
 
-async def check_ref_pending(env, check, refreshes):
-    """Poll STATUS around refreshes and judge REF_PENDING where the read lies clearly inside or outside a pending time"""
+async def check_ref_pending(env, check, refreshes, drained=False):
+    """Poll STATUS around refreshes and judge REF_PENDING where the read lies clearly inside or outside a pending time
+
+    While drained, STATUS.DRAINED must be the inverse of REF_PENDING.
+    """
     checker = env.checker
     p = env.params
     samples = []
@@ -272,28 +275,32 @@ async def check_ref_pending(env, check, refreshes):
         while ref_end is None or env.cycle < ref_end + 60:
             start = env.cycle
             value = await check.read("STATUS")
-            samples.append((start, env.cycle, (value >> regs.STATUS_REF_PENDING) & 1))
+            samples.append((start, env.cycle, value))
             if ref_end is None and checker.refs_done != done:
                 ref_end = -(-(checker.last_ref + p.tRFC) // 4)
         windows.append((due, ref_end))
 
     decided = {0: 0, 1: 0}
-    for start, end, bit in samples:
+    for start, end, value in samples:
         inside = any(due <= start - STATUS_LAG and end < ref_end for due, ref_end in windows)
         outside = all(end + STATUS_LAG < due or start - STATUS_LAG >= ref_end for due, ref_end in windows)
         if inside or outside:
             decided[int(inside)] += 1
-            if bit != int(inside):
-                check.problems.append(f"STATUS read in cycles {start} to {end} has REF_PENDING {bit}, "
+            pending = (value >> regs.STATUS_REF_PENDING) & 1
+            if pending != int(inside):
+                check.problems.append(f"STATUS read in cycles {start} to {end} has REF_PENDING {pending}, "
                                       f"pending times {windows}")
+            if drained and (value >> regs.STATUS_DRAINED) & 1 != int(outside):
+                check.problems.append(f"STATUS read in cycles {start} to {end} while drained has DRAINED "
+                                      f"{(value >> regs.STATUS_DRAINED) & 1}, pending times {windows}")
     env.log.info("pending times %s, %d reads judged pending and %d judged not pending", windows, decided[1], decided[0])
-    if decided[0] < 2 or decided[1] < 2:
+    if decided[0] < refreshes or decided[1] < refreshes:
         check.problems.append(f"stimulus missed: only {decided} STATUS reads fell clearly inside or outside a pending time")
 
 
 @cocotb.test()
 async def test_writes_while_running(dut):
-    """Drain-only registers refuse writes while traffic runs, other registers take them, a refused INIT_START refuses the whole CTRL write, and STATUS.REF_PENDING follows the pending time."""
+    """Drain-only registers refuse writes while traffic runs, other registers take them, a refused INIT_START refuses the whole CTRL write, and STATUS.REF_PENDING and DRAINED follow the pending time."""
     env = await setup(dut, "ddr4_2933_jedec")
     check = RegisterCheck(env)
     traffic = [TrafficPort(env, port, random.Random(600 + port), 30, write_rate=0.3).start() for port in (0, 3, 6)]
@@ -335,6 +342,7 @@ async def test_writes_while_running(dut):
 
     env.log.info("drain-only registers while drained")
     await env.drain()
+    await check_ref_pending(env, check, refreshes=1, drained=True)
     for name in ("tRCD", "tRAS", "tFAW", "TPHY_RDLAT", "TIMING[20]"):
         await env.refresh_quiet()
         value = await check.read(name)
