@@ -410,6 +410,242 @@ Data, monitor, refresh and resets
      - ``c_irq_rise``, ``c_part_refused``
      - Register model, the register header check
 
+Port, register and monitor rules from the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The modules ``test_spec_axi`` and ``test_spec_regs`` test the AXI ports,
+the register map and the latency monitor against the interface
+specification alone. Every expected value comes from the scoreboard, the
+reference model, the register table or the DFI commands seen by the
+testbench, never from a value read back from the design. You run them with
+``python3 dv/run_tests.py -k 'test_spec_*' --no-unit``.
+
+The environment gained three checks for them. The line checker
+(``LineChecker`` in ``dv/env/scoreboard.py``) pairs every RD and WR on DFI
+with the read or write line it serves, in stream order. It checks the bank,
+row and column of the line, the earliest RD and WR cycle from the port
+stream rules, the earliest R beat and B response from the response rules,
+and that no RD issues while eight earlier read lines still hold the
+read-return buffer. The write-buffer monitor now also fails a W beat of a
+burst without DRAM access that is accepted while all 8 buffer lines are
+taken. ``dv/env/tests/test_spec_tables.py`` reads the register and timing
+tables of the specification and compares them with the testbench register
+map and with ``sw/include/bfy_dmc_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - Rules (specification section)
+     - Checkers
+   * - ``test_spec_axi.test_narrow_unaligned_strobes``
+     - Sparse strobes on every beat size, unaligned INCR starts, narrow
+       WRAP bursts and INCR bursts of every size that cross 4 KB, over
+       lines already written and buffer lines already used (Bursts and
+       lines)
+     - Scoreboard, DRAM model, line checker
+   * - ``test_spec_axi.test_wrap_line_order``
+     - WRAP reads and writes of 2 to 16 beats of 8 and 16 bytes from every
+       start beat take their lines in first-touch order, and a write line
+       that the burst comes back to waits for its last beat (Bursts and
+       lines, Port stream)
+     - Line checker, scoreboard
+   * - ``test_spec_axi.test_error_bursts_keep_order``
+     - FIXED, reserved type, 32-byte beats, WRAP of 3 beats, page revisit,
+       out of range and exclusive bursts between normal ones, with many IDs
+       and random back-pressure, answered in AR and AW order (Bursts and
+       lines, Responses)
+     - Scoreboard, line checker (no RD or WR for a burst without DRAM
+       access, answer timing)
+   * - ``test_spec_axi.test_read_outstanding_limit``
+     - With RREADY held low, 8 read bursts accepted of 12, FIXED reads
+       included, 8 RDs for 8 return lines, a WRAP read holding its first
+       line until its last beat, no W beat taken before its AW, and 8
+       FIXED writes accepted with BREADY low (Acceptance)
+     - The test's counts, scoreboard, line checker
+   * - ``test_spec_axi.test_error_beats_wait_on_full_buffer``
+     - W beats of bursts without DRAM access wait while all 8 write-buffer
+       lines are taken, and AWREADY is high in exactly the cycles that
+       start with fewer than 8 write bursts outstanding (Acceptance)
+     - Write-buffer monitor, the test's AWREADY watch, line checker
+   * - ``test_spec_axi.test_partition_sizes``
+     - One requestor with 16 banks, two with 8, scattered masks of 4, 2 and
+       1 banks, the first and last line of every space, DECERR beyond it and
+       on requestors without banks, with the bounds of each table
+       programmed (Address mapping)
+     - Scoreboard, DRAM placement, line checker, DFI timing checker
+   * - ``test_spec_axi.test_eight_ports_mixed_bursts``
+     - Every port at once with random burst types, sizes, strobes, IDs,
+       error bursts and random ``AxCACHE``, ``AxPROT`` and ``AxQOS``, under
+       back-pressure on every channel (Ports, Bursts and lines)
+     - Scoreboard, line checker, bound calculator
+   * - ``test_spec_axi.test_wlast_ignored``
+     - WLAST driven wrong on normal and error bursts, the burst length
+       decides where a burst ends (Bursts and lines)
+     - Scoreboard, line checker
+   * - ``test_spec_axi.test_ready_low_during_reconfiguration``
+     - Every ready output low while ``STATUS.RESEQ_BUSY`` is set, after a
+       mode register write and after a partition write, with requests
+       waiting on every port (Acceptance, Reconfiguration)
+     - The test's watch of every ready output, DFI commands
+   * - ``test_spec_regs.test_access_rules_before_init``
+     - Writes to every read-only register, unmapped words and aliases
+       above 0x3FF, address bits 1:0, ``apb_pprot``, bits outside the
+       fields, minimums and strobes of every writable register, W1C and
+       W1P bits, the order of the checks through ``ERR.PART``, PART bank
+       counts, ``irq`` and ``IRQ_STATUS`` against ``ERR_IRQ_EN``, then
+       ``INIT_START`` and drain-only writes refused during the first
+       initialization (Registers, Interrupt, Initialization)
+     - Register table in ``dv/env/regs.py``, DFI timing checker
+   * - ``test_spec_regs.test_writes_while_running``
+     - Every drain-only register refused while traffic runs, without
+       ``ERR.PART`` for a bad PART value, other registers accepted, a
+       refused ``INIT_START`` refusing the whole ``CTRL`` write, drain-only
+       writes accepted while drained, ``STATUS.REF_PENDING`` across two
+       refreshes, and ``STATUS.DRAINED`` clear while a refresh is pending
+       during a drain (Registers, Refresh, Drain)
+     - Register table, DFI timing checker (pending times)
+   * - ``test_spec_regs.test_monitor_bounds_per_class``
+     - Bounds of 0, tight and unchecked mixed over every requestor and
+       class, ``VIOL_CNT``, ``MAXLAT``, ``REF_MAX`` and ``VIOL``,
+       ``VIOL_IRQ_EN``, ``MON_CLEAR`` keeping ``VIOL``, and ``VIOL``
+       cleared bit by bit (Latency and the monitor, Interrupt)
+     - Reference model
+   * - ``test_spec_regs.test_monitor_enable_and_bound_in_flight``
+     - A latency at its bound not counted and one cycle over it counted,
+       ``MON_EN`` clear stopping the count but not ``MAXLAT``, an excess
+       while ``MON_EN`` is clear never counted after it is set again, and
+       a ``BOUND`` write below the age of an access in flight counted
+       before the access completes (Latency and the monitor)
+     - Reference model
+   * - ``test_spec_regs.test_ref_limit_and_ref_max``
+     - ``ERR.REF_LATE`` with ``REF_LIMIT`` at the idle due-to-REF delay
+       and one below it, its interrupt enable, ``REF_MAX`` under traffic
+       and after ``MON_CLEAR`` (Refresh, Registers)
+     - Due-to-REF delays on DFI
+
+Before these tests, the top-level suite left the following rules of this
+area unchecked or checked only in part. The unit testbenches named in the
+feature map cover several of them at unit level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Top-level coverage before
+   * - Lines in first-touch order, RD and WR order on DFI
+     - Data only, through the scoreboard
+   * - Union of sparse strobes, masking whatever a reused buffer line held
+     - Full strobes only, from cocotbext-axi
+   * - Earliest R beat and B response of bursts with DRAM access, earliest
+       RD and WR after AR and W
+     - The reference model in the model tests, whole-line traffic only
+   * - Error bursts outstanding among normal ones, IDs other than the
+       master's defaults
+     - One error burst at a time
+   * - 8 read bursts outstanding, read-return buffer of 8 lines
+     - Writes only (``test_traffic.test_bready_held_low``)
+   * - W beats of bursts without DRAM access on a full write buffer
+     - Not checked by the write-buffer monitor
+   * - Partitions of 8 and 16 banks and scattered masks
+     - 0, 1, 2 and 4 banks
+   * - WLAST not used, ``AxCACHE``, ``AxPROT``, ``AxQOS`` and
+       ``apb_pprot`` ignored
+     - None
+   * - Ready outputs during a reconfiguration, AWREADY independent of the
+       write buffer, W beats only after their AW
+     - None
+   * - Read-only writes, unmapped words, bits outside fields, strobes
+     - ``ID`` and ``STATUS``, one address, one register each
+   * - Order of the PSLVERR checks, a refused ``INIT_START`` refusing the
+       whole ``CTRL`` write, drain-only writes while running
+     - ``PART[0]`` only, the rest none
+   * - Specification tables against the C header
+     - Hand-copied values in the header check
+   * - ``irq`` against ``ERR_IRQ_EN`` and ``VIOL_IRQ_EN``,
+       ``STATUS.REF_PENDING`` and ``STATUS.DRAINED`` during a refresh
+     - Enables at their reset values only, the status bits none
+   * - Bounds per class with violations, bound edge, ``MON_EN``, ``BOUND``
+       written in flight, ``MON_CLEAR`` and ``VIOL``, ``REF_LATE``
+     - One tight bound (``test_faults.test_monitor_counts_violation_in_flight``)
+
+The table below gives the last run of both modules with
+``python3 dv/run_tests.py -k 'test_spec_*' --no-unit -j 2``, which no make
+target runs on its own (``make test`` runs them with the rest). The 14 jobs
+took 152 s of wall time on 2 CPUs while layout runs loaded the machine
+(load average about 12), most of it in the 14 bring-ups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Test
+     - Simulated cycles
+     - Result
+   * - ``test_spec_axi.test_narrow_unaligned_strobes``
+     - 13,832
+     - pass
+   * - ``test_spec_axi.test_wrap_line_order``
+     - 7,696
+     - pass
+   * - ``test_spec_axi.test_error_bursts_keep_order``
+     - 9,804
+     - pass
+   * - ``test_spec_axi.test_read_outstanding_limit``
+     - 11,024
+     - pass
+   * - ``test_spec_axi.test_error_beats_wait_on_full_buffer``
+     - 8,253
+     - pass
+   * - ``test_spec_axi.test_partition_sizes``
+     - 13,059
+     - pass
+   * - ``test_spec_axi.test_eight_ports_mixed_bursts``
+     - 8,381
+     - pass
+   * - ``test_spec_axi.test_wlast_ignored``
+     - 5,316
+     - fail, known issue
+   * - ``test_spec_axi.test_ready_low_during_reconfiguration``
+     - 7,593
+     - pass
+   * - ``test_spec_regs.test_access_rules_before_init``
+     - 39,606
+     - pass
+   * - ``test_spec_regs.test_writes_while_running``
+     - 22,381
+     - pass
+   * - ``test_spec_regs.test_monitor_bounds_per_class``
+     - 14,148
+     - pass
+   * - ``test_spec_regs.test_monitor_enable_and_bound_in_flight``
+     - 13,279
+     - pass
+   * - ``test_spec_regs.test_ref_limit_and_ref_max``
+     - 12,780
+     - pass
+
+These rules of the area are still not tested at the top level:
+
+* ``MAXLAT``, ``VIOL_CNT`` and ``REF_MAX`` saturation. Each needs more
+  than 65,535 violations or an access or drain held for more than 65,535
+  cycles, far beyond the time of ``make test``.
+* ``VIOL_CNT`` rising by 2 when a read and a write of one requestor first
+  exceed their bounds in the same cycle. The reference model counts such a
+  pair, but no test constructs it.
+* ``MON_CLEAR`` in the same cycle as an update, which needs the cycle of
+  the APB write inside the core.
+* The read-return lines taken lowest free index first, which no port
+  shows.
+* A port whose WLAST differs from the burst length. The checker module
+  ``bfy_axi_port_sva`` stops the simulation at the first such W beat
+  (``a_wlast_position``), while the specification says that WLAST is not
+  used, so ``test_spec_axi.test_wlast_ignored`` fails and is listed in
+  ``dv/known_issues.txt`` until the checker or the specification is
+  changed.
+
 Corner cases of the requirements
 --------------------------------
 

@@ -205,7 +205,7 @@ async def test_wrap_line_order(dut):
     await finish(env, checker)
 
 
-def error_cases(env, port, rng):
+def error_cases(env, port):
     """(name, address, beats, AxSIZE, burst type, lock, expected response) for one port"""
     mask = env.part[port]
     inside = unmap(mask, owned_banks(mask)[0], 30, 0)
@@ -236,7 +236,7 @@ async def test_error_bursts_keep_order(dut):
     port = 6
     raw = RawPort(env, port)
     set_backpressure(env, random.Random(504), busy=0.5, ports=[port])
-    cases = error_cases(env, port, rng)
+    cases = error_cases(env, port)
     expected = []
     events = []
 
