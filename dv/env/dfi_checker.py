@@ -1,10 +1,19 @@
 """DFI command timing checker, independent of the RTL and of the reference model.
 
 API
-    DfiChecker(params, part=None, train_en=True, ref_limit_cyc=None, name="dfi")
+    DfiChecker(params, part=None, train_en=True, ref_limit_cyc=None, name="dfi",
+               pending_limit_cyc=None, check_arbitration=True)
         params: an env.params.Params. part: 8 bank masks (default params.part).
         ref_limit_cyc: largest due-to-REF delay accepted, in cycles
         (default tREFI / 4 - 1, the point at which the next refresh falls due).
+        pending_limit_cyc: largest time from a due cycle to the end of that
+        refresh's pending time (P of the bound analysis), or None for no
+        limit. The attribute of the same name can be set later.
+        check_arbitration: apply the rules of the generators and the
+        arbiter, that a FIFO command comes 2 cycles after its requestor's
+        previous one at the earliest and takes the earliest free phase of
+        its cycle at which it is legal. Hand-made timing streams, which
+        place commands at arbitrary clocks, turn them off.
     feed(cycle, phase, command)
         One command on DFI at clock 4 cycle + phase. command is a dict as
         made by env.dfi.decode ({"cmd": "RD", "bank": 5, "col": 64, ...}),
@@ -13,32 +22,48 @@ API
     event(cycle, name, phase=0)
         Signal-level events: "init_start" (dfi_init_start rises),
         "init_complete" (first cycle dfi_init_complete is high),
-        "reset_n_rise", "reset_n_fall", "cke_rise", "train_start",
-        "train_done", "init_done" (STATUS.INIT_DONE set, cycle T0). T0 is
+        "reset_n_rise", "reset_n_fall", "cke_rise", "cke_fall",
+        "init_start_fall", "train_start", "train_start_fall", "train_done",
+        "init_done" (STATUS.INIT_DONE set, cycle T0), and "watch_levels",
+        which a feeder sends once to say that it reports falling edges too,
+        so that the level rules apply. T0 is
         the cycle after dfi_train_done is first high, or without training
         the cycle in which the tZQinit and tDLLK waits end. An "init_done"
         event sets T0 when neither is known and must fall on T0 otherwise.
     set_params(params), set_partition(part), set_train_en(flag)
         Reconfiguration while drained. New MRS values are expected from then on.
+    arm_reconfig(mrs)
+        A reconfiguration was armed while drained: with mrs true the next
+        PREA outside a refresh must be followed by the MRS replay, with mrs
+        false by no MRS.
     finish(cycle)
-        Checks that no refresh is overdue at the end of the run.
+        Checks that no refresh is overdue and no armed reconfiguration or
+        MRS replay is left unfinished at the end of the run.
     errors (list of text), error_count, stats (dict), report() -> text,
     assert_clean() raises AssertionError with the report.
 """
 
 INIT_MR_ORDER = (3, 6, 5, 4, 2, 1, 0)
 MAINTENANCE = ("PREA", "REF", "MRS", "ZQCL")
+FIFO_KINDS = {"ACT": "ACT", "RD": "RD or WR", "WR": "RD or WR", "PRE": "PRE"}
 MAX_STORED_ERRORS = 50
 NEVER = -(10**12)
 
+# Fields that fix whether a FIFO command is legal at a clock
+TIMING_FIELDS = ("open_row", "bank_act", "bank_pre", "bank_rd", "bank_wr", "act_history", "bg_act", "bg_rdwr",
+                 "bg_wr", "last_rd", "last_ref", "last_mrs", "last_zqcl", "mr0_dll_reset", "prea_pending")
+
 
 class DfiChecker:
-    def __init__(self, params, part=None, train_en=True, ref_limit_cyc=None, name="dfi"):
+    def __init__(self, params, part=None, train_en=True, ref_limit_cyc=None, name="dfi", pending_limit_cyc=None,
+                 check_arbitration=True):
         self.name = name
+        self.check_arbitration = check_arbitration
         self.params = params
         self.part = list(part if part is not None else params.part)
         self.train_en = train_en
         self.ref_limit_cyc = ref_limit_cyc
+        self.pending_limit_cyc = pending_limit_cyc
         self.errors = []
         self.error_count = 0
         self.stats = {
@@ -47,16 +72,28 @@ class DfiChecker:
             "pre_by_req": [0] * 8,
             "refreshes": 0,
             "ref_delay_max": None,
+            "pending_max": None,
+            "hold_rdwr_max": 0,
+            "queued_refreshes": 0,
             "init_sequences": 0,
             "reconfig_sequences": 0,
+            "late_phase_checks": 0,
         }
         self.last_clock = None
+
+        # Pin levels, known only from a feeder that reports falling edges
+        self.watch_levels = False
+        self.reset_n_level = 0
+        self.cke_level = 0
+        self.reset_fall_with_cke = None
+        self.armed_reconfig = None
         self._dram_reset()
 
     # state
 
     def _dram_reset(self):
         self.open_row = [None] * 16
+        self.closed_row = [None] * 16
         self.bank_act = [NEVER] * 16
         self.bank_pre = [NEVER] * 16
         self.bank_rd = [NEVER] * 16
@@ -73,6 +110,9 @@ class DfiChecker:
         self.mr0_dll_reset = NEVER
         self.prea_pending = None
         self.reconfig_index = None
+        self.reconfig_next_mrs = None
+        self.reconfig_expect_mrs = None
+        self.reconfig_busy_until = NEVER
 
         self.init_phase = "reset"
         self.init_start_cycle = None
@@ -82,21 +122,38 @@ class DfiChecker:
         self.mrs_sequence = []
         self.mrs_expected_clock = None
         self.zqcl_clock = None
+        self.init_mr0_clock = None
+        self.train_done_cycle = None
 
         # T0 is exact, and t0_low and t0_high stay equal for the tests that read them
         self.t0_low = None
         self.t0_high = None
         self.init_done_seen = False
         self.refs_done = 0
+        self.hold_owners = set()
+        self.hold_last_rdwr = None
+        self.refresh_overlap = False
+        self.pending_end = NEVER
+        self.request_cycle = [NEVER] * 8
+
+        self.cycle = None
+        self.cycle_commands = []
+        self.cycle_kinds = set()
+        self.snapshot = None
 
     def set_params(self, params):
         self.params = params
 
     def set_partition(self, part):
         self.part = list(part)
+        self.closed_row = [None] * 16
+        self.request_cycle = [NEVER] * 8
 
     def set_train_en(self, flag):
         self.train_en = flag
+
+    def arm_reconfig(self, mrs):
+        self.armed_reconfig = bool(mrs)
 
     @property
     def _limit(self):
@@ -119,7 +176,8 @@ class DfiChecker:
         counts = ", ".join(f"{name} {count}" for name, count in sorted(self.stats["commands"].items()))
         lines = [
             f"{self.name}: {self.error_count} errors, commands: {counts or 'none'}, "
-            f"refreshes {self.stats['refreshes']}, largest due-to-REF delay {self.stats['ref_delay_max']} cycles"
+            f"refreshes {self.stats['refreshes']}, largest due-to-REF delay {self.stats['ref_delay_max']} cycles, "
+            f"longest pending time {self.stats['pending_max']} cycles"
         ]
         lines += self.errors
         if self.error_count > len(self.errors):
@@ -149,58 +207,108 @@ class DfiChecker:
             self._error(4 * cycle, f"refresh {k} not issued by cycle {late} (due-to-REF limit {self._limit} cycles)")
             self.refs_done += 1
 
+    def _in_hold(self, cycle):
+        if self.t0_low is None or self.init_phase != "running":
+            return False
+        due, _ = self._refresh_window(self.refs_done + 1)
+        return cycle >= due
+
     def finish(self, cycle):
+        self._settle(cycle + 1)
         self._check_overdue(cycle)
+        if self.armed_reconfig is not None:
+            self._error(4 * cycle, "an armed reconfiguration placed no PREA by the end of the run")
+        if self.reconfig_index is not None and (self.reconfig_index or self.reconfig_expect_mrs):
+            self._error(4 * cycle, f"reconfiguration MRS replay unfinished at the end of the run, {self.reconfig_index} MRS placed")
 
     # signal events
 
+    def _settle(self, cycle):
+        if self.reset_fall_with_cke is not None and cycle > self.reset_fall_with_cke:
+            self._error(4 * self.reset_fall_with_cke, "dfi_reset_n fell while dfi_cke stayed high")
+            self.reset_fall_with_cke = None
+
     def event(self, cycle, name, phase=0):
         clock = 4 * cycle + phase
-        if name == "reset_n_fall":
+        self._settle(cycle)
+        if name == "watch_levels":
+            self.watch_levels = True
+        elif name == "reset_n_fall":
+            self.reset_n_level = 0
+            if self.watch_levels and self.cke_level:
+                self.reset_fall_with_cke = cycle
             self._dram_reset()
+        elif name == "cke_fall":
+            self.cke_level = 0
+            if self.reset_fall_with_cke == cycle:
+                self.reset_fall_with_cke = None
+            if self.reset_n_level and self.init_phase in ("mrs", "zq_wait", "training", "running"):
+                self._error(clock, "dfi_cke fell while dfi_reset_n stayed high, with no new initialization")
         elif name == "init_start":
             self._dram_reset()
+            self.armed_reconfig = None
             self.init_phase = "handshake"
             self.init_start_cycle = cycle
+        elif name == "init_start_fall":
+            if self.init_phase == "handshake" and self.init_complete_cycle is None:
+                self._error(clock, "dfi_init_start fell before dfi_init_complete was seen")
+            elif self.init_complete_cycle is not None and self.init_phase != "reset" and cycle != self.init_complete_cycle + 1:
+                self._error(clock, f"dfi_init_start fell in cycle {cycle}, expected {self.init_complete_cycle + 1} (high until I)")
         elif name == "init_complete":
             if self.init_phase == "handshake" and self.init_complete_cycle is None:
                 self.init_complete_cycle = cycle
+                if self.watch_levels and (self.reset_n_level or self.cke_level):
+                    self._error(clock, "dfi_reset_n or dfi_cke high when dfi_init_complete was seen")
         elif name == "reset_n_rise":
+            self.reset_n_level = 1
             self.reset_rise_cycle = cycle
             if self.init_complete_cycle is None:
                 self._error(clock, "dfi_reset_n rose before the PHY init handshake completed")
             else:
-                expected = self.init_complete_cycle + 1 + self.params.T_RESET_CYC
+                expected = self.init_complete_cycle + 1 + max(self.params.T_RESET_CYC, 1)
                 if cycle != expected:
                     self._error(clock, f"dfi_reset_n rose in cycle {cycle}, expected {expected} (I + 1 + T_RESET_CYC)")
             self.init_phase = "reset_released"
         elif name == "cke_rise":
+            self.cke_level = 1
             self.cke_rise_clock = clock
             if self.reset_rise_cycle is None:
                 self._error(clock, "dfi_cke rose while DRAM reset was asserted")
             else:
-                expected = self.reset_rise_cycle + self.params.T_CKE_CYC
+                expected = self.reset_rise_cycle + max(self.params.T_CKE_CYC, 1)
                 if cycle != expected:
                     self._error(clock, f"dfi_cke rose in cycle {cycle}, expected {expected} (T_CKE_CYC after dfi_reset_n)")
             self.init_phase = "mrs"
             self.mrs_sequence = []
-            self.mrs_expected_clock = self._phase0_at_or_after(clock + self.params.tXPR)
+            self.mrs_expected_clock = 4 * self._wait_end(cycle, self.params.tXPR)
         elif name == "train_start":
             if self.init_phase != "zq_wait" or self.zqcl_clock is None:
                 self._error(clock, "dfi_train_start rose before the MRS and ZQCL steps were done")
             else:
-                self._need(clock, self.zqcl_clock + self.params.tZQinit, "dfi_train_start after ZQCL + tZQinit")
-                self._need(clock, self.mr0_dll_reset + self.params.tDLLK, "dfi_train_start after MR0 + tDLLK")
+                expected = self._init_waits_end()
+                if cycle != expected:
+                    self._error(clock, f"dfi_train_start rose in cycle {cycle}, expected {expected}, "
+                                       f"the end of the waits for ZQCL + tZQinit and MR0 + tDLLK")
             self.init_phase = "training"
+        elif name == "train_start_fall":
+            if self.init_phase == "training":
+                self._error(clock, "dfi_train_start fell before dfi_train_done was seen")
+            elif self.train_done_cycle is not None and self.init_phase == "running" and cycle != self.train_done_cycle + 1:
+                self._error(clock, f"dfi_train_start fell in cycle {cycle}, expected {self.train_done_cycle + 1}")
         elif name == "train_done":
             if self.init_phase != "training":
                 self._error(clock, "dfi_train_done seen with no training requested")
             else:
+                self.train_done_cycle = cycle
                 self._start_running(cycle + 1)
         elif name == "init_done":
             self._on_init_done(cycle)
         else:
             raise ValueError(f"unknown event {name}")
+
+    def _init_waits_end(self):
+        mr0_cycle = self.init_mr0_clock // 4 if self.init_mr0_clock is not None else self.zqcl_clock // 4
+        return max(self._wait_end(self.zqcl_clock // 4, self.params.tZQinit), self._wait_end(mr0_cycle, self.params.tDLLK))
 
     def _on_init_done(self, cycle):
         clock = 4 * cycle
@@ -242,11 +350,14 @@ class DfiChecker:
         clock = 4 * cycle + phase
         name = command["cmd"]
         self.stats["commands"][name] = self.stats["commands"].get(name, 0) + 1
+        self._settle(cycle)
 
         if self.last_clock is not None and clock <= self.last_clock:
             what = "second command on one DRAM clock" if clock == self.last_clock else "commands fed out of clock order"
             self._error(clock, f"{name}: {what}")
         self.last_clock = clock
+        if cycle != self.cycle:
+            self._new_cycle(cycle)
 
         if command.get("error"):
             self._error(clock, f"{name}: bad encoding, {command['error']}")
@@ -258,13 +369,24 @@ class DfiChecker:
             self.prea_pending = None
 
         self._check_overdue(cycle)
+        self._check_reconfig_end(clock, name)
         self._check_init_step(clock, command)
         self._check_quiet_periods(clock, name)
-        if "bank" in command and name in ("ACT", "PRE", "RD", "WR"):
+        if "bank" in command and name in FIFO_KINDS:
             self._check_owner(clock, command)
+            self._check_cycle_share(clock, name)
+            if self.check_arbitration:
+                self._check_requestor_gap(clock, command)
+            if self.check_arbitration and self.init_phase == "running" and not (name in ("ACT", "PRE") and self._in_hold(cycle)):
+                self._check_phase(clock, command)
 
         handler = getattr(self, "_on_" + name.lower())
         handler(clock, command)
+        self.cycle_commands.append((clock, command))
+
+    def _owner(self, command):
+        owners = [r for r, mask in enumerate(self.part) if (mask >> command["bank"]) & 1]
+        return owners[0] if len(owners) == 1 else None
 
     def _check_owner(self, clock, command):
         bank = command["bank"]
@@ -309,21 +431,135 @@ class DfiChecker:
                     self._error(clock, f"initialization MRS to MR{command['mr']}, expected MR{expected}")
                 elif command["value"] != self.params.mr[expected]:
                     self._error(clock, f"MRS MR{expected} value 0x{command['value']:04X}, programmed 0x{self.params.mr[expected]:04X}")
+                if command["mr"] == 0:
+                    self.init_mr0_clock = clock
                 self.mrs_sequence.append(command["mr"])
                 gap = self.params.tMOD if len(self.mrs_sequence) == len(INIT_MR_ORDER) else self.params.tMRD
-                self.mrs_expected_clock = self._phase0_at_or_after(clock + gap)
+                self.mrs_expected_clock = 4 * self._wait_end(clock // 4, gap)
             else:
                 self.zqcl_clock = clock
                 self.init_phase = "zq_wait"
                 if not self.train_en:
-                    self._start_running(max(self._wait_end(clock // 4, self.params.tZQinit),
-                                            self._wait_end(self.mr0_dll_reset // 4, self.params.tDLLK)))
+                    self._start_running(self._init_waits_end())
             return
         if self.init_phase in ("zq_wait", "training") or clock < 4 * self.t0_low:
             self._error(clock, f"{name} before initialization was done")
             return
         if name in MAINTENANCE and clock % 4:
             self._error(clock, f"{name} not at phase 0")
+
+    # placement within a cycle
+
+    def _new_cycle(self, cycle):
+        self.cycle = cycle
+        self.cycle_commands = []
+        self.cycle_kinds = set()
+        self.snapshot = {field: list(value) if isinstance(value, list) else value
+                         for field, value in ((field, getattr(self, field)) for field in TIMING_FIELDS)}
+
+    def _check_cycle_share(self, clock, name):
+        kind = FIFO_KINDS[name]
+        if kind in self.cycle_kinds:
+            self._error(clock, f"{name}: second {kind} in one cycle")
+        self.cycle_kinds.add(kind)
+
+    def _check_requestor_gap(self, clock, command):
+        """A command enters the FIFO 2 cycles after its requestor's previous command at the earliest."""
+        owner = command.get("req")
+        if owner is None:
+            owner = self._owner(command)
+        if owner is None:
+            return
+        cycle = clock // 4
+        if cycle < self.request_cycle[owner] + 2:
+            self._error(clock, f"{command['cmd']} of requestor {owner} in cycle {cycle}, "
+                               f"its previous command was in cycle {self.request_cycle[owner]}")
+        self.request_cycle[owner] = cycle
+
+    def _check_phase(self, clock, command):
+        """A FIFO command takes the earliest free phase of its cycle at which it is legal."""
+        phase = clock % 4
+        if not phase:
+            return
+        self.stats["late_phase_checks"] += 1
+        taken = {when for when, _ in self.cycle_commands}
+        for free in range(clock - phase, clock):
+            if free not in taken and self._legal_at(free, command["cmd"], command["bank"]):
+                self._error(clock, f"{command['cmd']} bank {command['bank']} placed at phase {phase}, "
+                                   f"but it was legal at the free phase {free % 4}")
+                return
+
+    def _legal_at(self, clock, name, bank):
+        state = {field: list(value) if isinstance(value, list) else value for field, value in self.snapshot.items()}
+        for when, command in self.cycle_commands:
+            if when < clock:
+                self._apply(state, when, command)
+        return self._legal(state, clock, name, bank)
+
+    @staticmethod
+    def _apply(state, clock, command):
+        name = command["cmd"]
+        bank = command.get("bank")
+        if name == "ACT":
+            state["open_row"][bank] = command["row"]
+            state["bank_act"][bank] = clock
+            state["bank_rd"][bank] = NEVER
+            state["bank_wr"][bank] = NEVER
+            state["bg_act"][bank >> 2] = clock
+            state["act_history"] = (state["act_history"] + [clock])[-4:]
+        elif name in ("RD", "WR"):
+            state["bank_rd" if name == "RD" else "bank_wr"][bank] = clock
+            state["bg_rdwr"][bank >> 2] = clock
+            if name == "RD":
+                state["last_rd"] = clock
+            else:
+                state["bg_wr"][bank >> 2] = clock
+        elif name == "PRE":
+            state["open_row"][bank] = None
+            state["bank_pre"][bank] = clock
+        elif name == "PREA":
+            state["open_row"] = [None] * 16
+            state["bank_pre"] = [max(value, clock) for value in state["bank_pre"]]
+            state["prea_pending"] = clock
+        elif name == "REF":
+            state["last_ref"] = clock
+            state["prea_pending"] = None
+        elif name == "MRS":
+            state["last_mrs"] = clock
+            state["prea_pending"] = None
+        elif name == "ZQCL":
+            state["last_zqcl"] = clock
+
+    def _legal(self, state, clock, name, bank):
+        p = self.params
+        if state["prea_pending"] is not None:
+            return False
+        limits = [state["last_ref"] + p.tRFC, state["last_mrs"] + p.tMOD, state["last_zqcl"] + p.tZQinit]
+        group = bank >> 2
+        is_open = state["open_row"][bank] is not None
+        if name == "ACT":
+            if is_open:
+                return False
+            limits += [state["bank_pre"][bank] + p.tRP, state["bank_act"][bank] + p.tRC]
+            limits += [state["bg_act"][other] + (p.tRRD_L if other == group else p.tRRD_S) for other in range(4)]
+            if len(state["act_history"]) >= 4:
+                limits.append(state["act_history"][-4] + p.tFAW)
+        elif name in ("RD", "WR"):
+            if not is_open:
+                return False
+            limits.append(state["bank_act"][bank] + p.tRCD)
+            limits += [state["bg_rdwr"][other] + (p.tCCD_L if other == group else p.tCCD_S) for other in range(4)]
+            if name == "RD":
+                limits += [state["bg_wr"][other] + p.CWL + 4 + (p.tWTR_L if other == group else p.tWTR_S) for other in range(4)]
+                limits.append(state["mr0_dll_reset"] + p.tDLLK)
+            else:
+                limits.append(state["last_rd"] + p.tRTW)
+        else:
+            if not is_open:
+                return False
+            limits += [state["bank_act"][bank] + p.tRAS, state["bank_rd"][bank] + p.tRTP,
+                       state["bank_wr"][bank] + p.CWL + 4 + p.tWR]
+        return clock >= max(limits)
 
     # per command
 
@@ -350,6 +586,8 @@ class DfiChecker:
         group = bank >> 2
         if self.open_row[bank] is not None:
             self._error(clock, f"ACT to bank {bank}, which holds row {self.open_row[bank]}")
+        if self.closed_row[bank] is not None and command["row"] == self.closed_row[bank]:
+            self._error(clock, f"ACT to bank {bank} opens row {command['row']} again, which the PRE before it closed (open-row policy)")
         self._need(clock, self.bank_pre[bank] + p.tRP, f"ACT bank {bank} after PRE + tRP")
         self._need(clock, self.bank_act[bank] + p.tRC, f"ACT bank {bank} after ACT + tRC")
         for other in range(4):
@@ -357,9 +595,10 @@ class DfiChecker:
             self._need(clock, self.bg_act[other] + gap, f"ACT bank {bank} after ACT in group {other} + tRRD_{'L' if other == group else 'S'}")
         if len(self.act_history) >= 4:
             self._need(clock, self.act_history[-4] + p.tFAW, f"ACT bank {bank} after fourth-last ACT + tFAW")
-        self._check_refresh_drain(clock, "ACT")
+        self._check_refresh_drain(clock, command)
 
         self.open_row[bank] = command["row"]
+        self.closed_row[bank] = None
         self.bank_act[bank] = clock
         self.bank_rd[bank] = NEVER
         self.bank_wr[bank] = NEVER
@@ -388,7 +627,7 @@ class DfiChecker:
             self._need(clock, self.bg_wr[other] + p.CWL + 4 + (p.tWTR_L if same else p.tWTR_S),
                        f"RD bank {bank} after WR in group {other} + CWL + 4 + tWTR_{'L' if same else 'S'}")
         self._need(clock, self.mr0_dll_reset + p.tDLLK, f"RD bank {bank} after DLL reset + tDLLK")
-        self._check_refresh_drain(clock, "RD")
+        self._check_refresh_drain(clock, command)
         self.bank_rd[bank] = clock
         self.bg_rdwr[group] = clock
         self.last_rdwr = clock
@@ -397,7 +636,7 @@ class DfiChecker:
     def _on_wr(self, clock, command):
         bank, group = self._column(clock, command)
         self._need(clock, self.last_rd + self.params.tRTW, f"WR bank {bank} after RD + tRTW")
-        self._check_refresh_drain(clock, "WR")
+        self._check_refresh_drain(clock, command)
         self.bank_wr[bank] = clock
         self.bg_rdwr[group] = clock
         self.bg_wr[group] = clock
@@ -407,18 +646,46 @@ class DfiChecker:
         bank = command["bank"]
         if self.open_row[bank] is None:
             self._error(clock, f"PRE to idle bank {bank}")
-        self._check_refresh_drain(clock, "PRE")
+        self._check_refresh_drain(clock, command)
+        self.closed_row[bank] = self.open_row[bank]
         self._pre_bank(clock, bank, "PRE")
 
     def _on_prea(self, clock, command):
+        refresh = self._in_hold(clock // 4)
+        if refresh:
+            self._check_refresh_prea(clock)
         for bank in range(16):
             if self.open_row[bank] is not None:
                 self._pre_bank(clock, bank, "PREA")
             else:
                 self.bank_pre[bank] = max(self.bank_pre[bank], clock)
         self.prea_pending = clock
-        if self.init_phase == "running":
+        if self.init_phase == "running" and not refresh:
             self.reconfig_index = 0
+            self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tRP)
+            self.reconfig_expect_mrs = self.armed_reconfig
+            self.armed_reconfig = None
+            self.reconfig_busy_until = clock + self.params.tRP
+
+    def _check_refresh_prea(self, clock):
+        """PREA at phase 0 of the first cycle from max(D + 2, L + 2) at which every bank allows a PRE."""
+        p = self.params
+        k = self.refs_done + 1
+        due, _ = self._refresh_window(k)
+        floor = due + 2
+        if self.hold_last_rdwr is not None:
+            floor = max(floor, self.hold_last_rdwr // 4 + 2)
+        ready = [4 * floor, self.last_ref + p.tRFC]
+        for bank in range(16):
+            if self.open_row[bank] is not None:
+                ready += [self.bank_act[bank] + p.tRAS, self.bank_rd[bank] + p.tRTP, self.bank_wr[bank] + p.CWL + 4 + p.tWR]
+        expected = self._phase0_at_or_after(max(ready))
+
+        # A reconfiguration that runs at the due cycle holds the PREA to its end, which DFI does not show exactly.
+        self.refresh_overlap = self.reconfig_busy_until >= 4 * due
+        if clock < expected or (clock > expected and not self.refresh_overlap):
+            self._error(clock, f"refresh {k} PREA at clock {clock}, expected {expected} (due cycle {due}, "
+                               f"last drain RD or WR at {self.hold_last_rdwr}, then tRAS, tRTP and write recovery)")
 
     def _on_ref(self, clock, command):
         self._all_idle(clock, "REF")
@@ -433,6 +700,9 @@ class DfiChecker:
         self.reconfig_index = None
         self.last_ref = clock
         self.stats["refreshes"] += 1
+        self.stats["hold_rdwr_max"] = max(self.stats["hold_rdwr_max"], len(self.hold_owners))
+        self.hold_owners = set()
+        self.hold_last_rdwr = None
 
         if self.t0_low is None:
             return
@@ -446,20 +716,48 @@ class DfiChecker:
         delay = cycle - due
         best = self.stats["ref_delay_max"]
         self.stats["ref_delay_max"] = delay if best is None else max(best, delay)
+
+        if self.pending_end > due:
+            self.stats["queued_refreshes"] += 1
+        self.pending_end = -(-(clock + self.params.tRFC) // 4)
+        pending = self.pending_end - due
+        longest = self.stats["pending_max"]
+        self.stats["pending_max"] = pending if longest is None else max(longest, pending)
+        if self.pending_limit_cyc is not None and pending > self.pending_limit_cyc and not self.refresh_overlap:
+            self._error(clock, f"refresh {k} pending for {pending} cycles from its due cycle {due}, "
+                               f"over the largest pending time {self.pending_limit_cyc}")
+        self.refresh_overlap = False
         self.refs_done = k
 
-    def _check_refresh_drain(self, clock, name):
+    def _check_refresh_drain(self, clock, command):
         if self.t0_low is None:
             return
+        name = command["cmd"]
         due, _ = self._refresh_window(self.refs_done + 1)
         cycle = clock // 4
         if name in ("ACT", "PRE") and cycle >= due:
             self._error(clock, f"{name} while refresh {self.refs_done + 1} is pending (due in cycle {due})")
         if name in ("RD", "WR") and self.prea_pending is not None:
             self._error(clock, f"{name} between PREA and REF")
+        if name in ("RD", "WR") and cycle >= due and self.init_phase == "running":
+            owner = command.get("req")
+            if owner is None:
+                owner = self._owner(command)
+            if owner in self.hold_owners:
+                self._error(clock, f"second {name} of requestor {owner} in the hold of refresh {self.refs_done + 1} "
+                                   f"(due in cycle {due}), only an access started before the due cycle may drain")
+            self.hold_owners.add(owner)
+            self.hold_last_rdwr = clock
+
+    def _check_reconfig_end(self, clock, name):
+        """A started MRS replay runs to its end, and an armed one starts."""
+        if self.reconfig_index is None or name == "MRS":
+            return
+        if self.reconfig_index or self.reconfig_expect_mrs:
+            self._error(clock, f"{name} after {self.reconfig_index} reconfiguration MRS, before the replay was complete")
+        self.reconfig_index = None
 
     def _on_mrs(self, clock, command):
-        p = self.params
         self._all_idle(clock, "MRS")
         self._precharge_done(clock, "MRS")
         if self.init_phase == "running":
@@ -474,8 +772,15 @@ class DfiChecker:
         if self.reconfig_index is None:
             self._error(clock, f"MRS to MR{command['mr']} outside a sequence that starts with PREA")
             return
+        if self.reconfig_expect_mrs is False:
+            self._error(clock, f"MRS to MR{command['mr']} in a reconfiguration that changed no mode register, CL or CWL")
         if self.reconfig_index == 0:
             self.stats["reconfig_sequences"] += 1
+        if clock != self.reconfig_next_mrs:
+            first = "tRP after PREA" if self.reconfig_index == 0 else "tMRD after the MRS before"
+            self._error(clock, f"reconfiguration MRS to MR{command['mr']} at clock {clock}, expected {self.reconfig_next_mrs} ({first})")
+        self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tMRD)
+        self.reconfig_busy_until = clock + self.params.tMOD
         expected = order[self.reconfig_index]
         value = self.params.mr[expected]
         if expected == 0:

@@ -27,7 +27,8 @@ API
         Cocotb driver and monitor on the DUT's DFI pins. listeners: list of
         callables f(cycle, phase, command) called for every command,
         event_listeners: f(cycle, name, phase) for signal events (as in
-        DfiChecker.event). cycle: current cycle number (falling edges of
+        DfiChecker.event, rises and falls). dfi_odt high on any phase is an
+        error of the rank. cycle: current cycle number (falling edges of
         clk since start). start() launches the coroutine.
     background_line(bank, row, col_burst) -> 64 bytes never written before
     mr0_cl(value), mr2_cwl(value), mr0_with_cl(value, cl), mr2_with_cwl(value, cwl)
@@ -332,6 +333,7 @@ class PhyModel:
         self._init_complete = 0
         self._train_done = 0
         self._rddata_driven = False
+        self._levels_announced = False
 
     def prepare(self):
         self.dut.dfi_rddata.value = 0
@@ -370,6 +372,11 @@ class PhyModel:
         train_start = int(dut.dfi_train_start.value)
         last = self._last
 
+        if not self._levels_announced:
+            self._levels_announced = True
+            self._event("watch_levels")
+
+        # Report falls after rises of the same signal, and the reset fall ahead of the CKE fall
         if reset_n and not last["reset_n"]:
             self._event("reset_n_rise", self._first_set(reset_n))
         if not reset_n and last["reset_n"]:
@@ -377,10 +384,16 @@ class PhyModel:
             self._event("reset_n_fall")
         if cke and not last["cke"]:
             self._event("cke_rise", self._first_set(cke))
+        if not cke and last["cke"]:
+            self._event("cke_fall")
         if init_start and not last["init_start"]:
             self._event("init_start")
+        if not init_start and last["init_start"]:
+            self._event("init_start_fall")
         if train_start and not last["train_start"]:
             self._event("train_start")
+        if not train_start and last["train_start"]:
+            self._event("train_start_fall")
 
         last.update(reset_n=reset_n, cke=cke, init_start=init_start, train_start=train_start)
         return reset_n, cke, init_start, train_start
@@ -398,6 +411,10 @@ class PhyModel:
         self.cycle += 1
         cycle = self.cycle
         reset_n, cke, init_start, train_start = self._signals()
+
+        odt = dut.dfi_odt.value
+        if not odt.is_resolvable or int(odt):
+            rank._error(4 * cycle, f"dfi_odt reads {odt}, it must stay low")
 
         cs_n = int(dut.dfi_cs_n.value)
         if cs_n != 0xF:

@@ -85,12 +85,16 @@ class Stream:
         self.events.append((cycle, name, 0))
         return self
 
-    def run(self, checker=None, part=None, finish=None, ref_limit=None):
-        checker = checker or DfiChecker(self.p, part=part, train_en=self.train_en, ref_limit_cyc=ref_limit)
+    def run(self, checker=None, part=None, finish=None, ref_limit=None, arbitration=False):
+        # Most streams here place commands at arbitrary clocks, so the arbiter's rules are off unless asked for.
+        checker = checker or DfiChecker(self.p, part=part, train_en=self.train_en, ref_limit_cyc=ref_limit,
+                                        check_arbitration=arbitration)
         items = [(cycle * 4, 0, name, phase) for cycle, name, phase in self.events]
         items += [(clock, 1, cmd, None) for clock, cmd in self.commands]
         for clock, kind, what, phase in sorted(items, key=lambda item: (item[0], item[1])):
-            if kind == 0:
+            if kind == 0 and callable(what):
+                what(checker)
+            elif kind == 0:
                 checker.event(clock // 4, what, phase)
             else:
                 checker.feed(clock // 4, clock % 4, what)
@@ -193,7 +197,7 @@ def s_twr(p, shift):
 
 def s_trfc(p, shift):
     stream = legal(p)
-    prea = 4 * -(-(4 * stream.t0 + p.tREFI) // 4) - stream.base
+    prea = 4 * (-(-(4 * stream.t0 + p.tREFI) // 4) + 2) - stream.base
     ref = phase0(stream.base + prea + p.tRP) - stream.base
     return stream.add(prea, command("PREA")).add(ref, command("REF")).add(ref + p.tRFC + shift, command("ACT", 0, row=1))
 
@@ -320,7 +324,7 @@ def test_refresh_schedule():
     p = param_sets.load("short_timing")
     stream = legal(p)
     due = -(-(4 * stream.t0 + p.tREFI) // 4)
-    prea = 4 * due - stream.base
+    prea = 4 * (due + 2) - stream.base
     ref = phase0(stream.base + prea + p.tRP) - stream.base
 
     print("refresh at its due cycle")
@@ -338,8 +342,8 @@ def test_refresh_schedule():
     expect_fault(legal(p).add(prea + 200, command("PREA")).add(ref + 200, command("REF")).run(ref_limit=20), "limit")
 
     print("ACT while the refresh is pending")
-    stream = legal(p).add(prea - 8, command("ACT", 0, row=1))
-    expect_fault(stream.add(prea + 3 * p.tRRD_S * 4, command("ACT", 4, row=1)).run(), "pending")
+    stream = legal(p).add(prea - 16, command("ACT", 0, row=1))
+    expect_fault(stream.add(prea - 8 + 3 * p.tRRD_S * 4, command("ACT", 4, row=1)).run(), "pending")
 
     print("REF not tRP after PREA")
     expect_fault(legal(p).add(prea, command("PREA")).add(ref + 4, command("REF")).run(), "PREA + tRP")
@@ -413,7 +417,7 @@ def test_row_command_in_due_cycle(set_name, train_en, name):
             stream.commands.append((clock, command("PRE", 0)))
         else:
             stream.commands.append((clock, command("ACT", 4, row=1)))
-        prea = phase0(max(4 * (due + 2), clock + p.tRAS))
+        prea = phase0(max(4 * (due + 2), clock + p.tRAS if name == "ACT" else 0))
         stream.commands.append((prea, command("PREA")))
         stream.commands.append((phase0(prea + p.tRP), command("REF")))
         return stream.run(finish=due + 100)
@@ -423,3 +427,312 @@ def test_row_command_in_due_cycle(set_name, train_en, name):
     print(f"{set_name}: {name} at the first and last clock of the due cycle")
     expect_fault(run(4 * due), "pending")
     expect_fault(run(4 * due + 3), "pending")
+
+
+# Rules of phase placement, drain, refresh PREA, reconfiguration, open rows and pin levels
+
+
+def due_of(stream, k=1):
+    return -(-(4 * stream.t0 + k * stream.p.tREFI) // 4)
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_earliest_free_phase(set_name):
+    p = param_sets.load(set_name)
+    act = 4 * 3
+    rd = phase0(act + p.tRCD)
+
+    print(f"{set_name}: RD at the first phase after tRCD, then one phase later with that phase free")
+    expect_clean(legal(p).add(act, command("ACT", 0, row=1)).add(rd, command("RD", 0)).run(arbitration=True))
+    checker = legal(p).add(act, command("ACT", 0, row=1)).add(rd + 1, command("RD", 0)).run(arbitration=True)
+    expect_fault(checker, "legal at the free phase 0")
+
+    print(f"{set_name}: the same late RD with phase 0 taken by an ACT of another bank group")
+    stream = legal(p).add(act, command("ACT", 0, row=1)).add(rd, command("ACT", 4, row=1)).add(rd + 1, command("RD", 0))
+    expect_clean(stream.run(arbitration=True))
+
+    print(f"{set_name}: a RD held to a later phase by tCCD_L is placed there, and one phase after it")
+    first = max(rd, phase0(act + p.tRRD_L + p.tRCD))
+    second = first + p.tCCD_L
+
+    def pair(clock):
+        stream = (legal(p).add(act, command("ACT", 0, row=1)).add(act + p.tRRD_L, command("ACT", 2, row=1))
+                  .add(first, command("RD", 0)).add(clock, command("RD", 2)))
+        return stream.run(arbitration=True)
+
+    expect_clean(pair(second))
+    if second % 4 == 3:
+        expect_fault(pair(second + 4), "legal at the free phase")
+    else:
+        expect_fault(pair(second + 1), "legal at the free phase")
+
+
+def test_one_pre_per_cycle():
+    p = param_sets.load("ddr4_2933_jedec")
+    stream = legal(p).add(0, command("ACT", 0, row=1)).add(p.tRRD_S, command("ACT", 4, row=1))
+    pre = phase0(p.tRRD_S + p.tRAS)
+    expect_clean(stream.add(pre, command("PRE", 0)).add(pre + 4, command("PRE", 4)).run())
+    stream = legal(p).add(0, command("ACT", 0, row=1)).add(p.tRRD_S, command("ACT", 4, row=1))
+    expect_fault(stream.add(pre, command("PRE", 0)).add(pre + 1, command("PRE", 4)).run(), "second PRE in one cycle")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_refresh_prea_placement(set_name):
+    p = param_sets.load(set_name)
+    stream = legal(p)
+    due = due_of(stream)
+    base = stream.base
+
+    def refresh(prea_clock, extra=()):
+        built = legal(p)
+        for clock, cmd in extra:
+            built.commands.append((clock, cmd))
+        built.commands.append((prea_clock, command("PREA")))
+        built.commands.append((phase0(prea_clock + p.tRP), command("REF")))
+        return built.run(finish=due + 200)
+
+    print(f"{set_name}: idle banks, PREA at D + 2 and one cycle later")
+    expect_clean(refresh(4 * (due + 2)))
+    expect_fault(refresh(4 * (due + 3)), "PREA at clock")
+    expect_fault(refresh(4 * (due + 1)), "PREA at clock")
+
+    print(f"{set_name}: an ACT just before D holds the PREA to its tRAS")
+    act = [(4 * due - 1, command("ACT", 0, row=1))]
+    ready = phase0(max(4 * (due + 2), 4 * due - 1 + p.tRAS))
+    expect_clean(refresh(ready, act))
+    expect_fault(refresh(ready + 4, act), "PREA at clock")
+
+    print(f"{set_name}: a drain RD after D moves the PREA to L + 2 at the earliest")
+    act_clock = 4 * due - 1 - p.tRCD - 8
+    rd_clock = 4 * (due + 3) + 1
+    extra = [(act_clock, command("ACT", 0, row=1)), (rd_clock, command("RD", 0))]
+    ready = phase0(max(4 * (rd_clock // 4 + 2), act_clock + p.tRAS, rd_clock + p.tRTP))
+    expect_clean(refresh(ready, extra))
+    expect_fault(refresh(ready + 4, extra), "PREA at clock")
+    assert base < act_clock
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_one_drain_access_per_requestor(set_name):
+    p = param_sets.load(set_name)
+    stream = legal(p)
+    due = due_of(stream)
+    act = 4 * due - 4 * 40
+
+    def run(second_bank):
+        built = legal(p)
+        built.commands.append((act, command("ACT", 0, row=1)))
+        built.commands.append((act + 4 * 4, command("ACT", second_bank, row=1)))
+        first = 4 * due
+        second = first + 4 * 4
+        built.commands.append((first, command("RD", 0)))
+        built.commands.append((second, command("RD", second_bank)))
+        prea = phase0(max(4 * (second // 4 + 2), second + p.tRTP, act + 4 * 4 + p.tRAS))
+        built.commands.append((prea, command("PREA")))
+        built.commands.append((phase0(prea + p.tRP), command("REF")))
+        return built.run(finish=due + 200)
+
+    print(f"{set_name}: drain RDs of requestors 0 and 1")
+    checker = run(4)
+    expect_clean(checker)
+    assert checker.stats["hold_rdwr_max"] == 2
+    print(f"{set_name}: two drain RDs of requestor 0")
+    expect_fault(run(1), "second RD of requestor 0")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_pending_limit(set_name):
+    p = param_sets.load(set_name)
+    stream = legal(p)
+    due = due_of(stream)
+    prea = 4 * (due + 2)
+    ref = phase0(prea + p.tRP)
+    pending = -(-(ref + p.tRFC) // 4) - due
+    built = legal(p)
+    built.commands += [(prea, command("PREA")), (ref, command("REF"))]
+    checker = DfiChecker(p, pending_limit_cyc=pending, check_arbitration=False)
+    expect_clean(built.run(checker=checker))
+    assert checker.stats["pending_max"] == pending
+    built = legal(p)
+    built.commands += [(prea, command("PREA")), (ref, command("REF"))]
+    expect_fault(built.run(checker=DfiChecker(p, pending_limit_cyc=pending - 1, check_arbitration=False)), "largest pending time")
+
+
+def reconfig_stream(p, order, start=0, shifts=None, values=None, arm=None, tail=None):
+    stream = legal(p).add(start, command("PREA"))
+    clock = phase0(start + p.tRP)
+    for index, m in enumerate(order):
+        clock += (shifts or {}).get(index, 0)
+        value = (values or {}).get(m, p.mr[m] & ~0x100 if m == 0 else p.mr[m])
+        stream.add(clock, command("MRS", mr=m, value=value))
+        clock = phase0(clock + p.tMRD)
+    if tail is not None:
+        stream.add(tail, command("ACT", 0, row=1))
+    checker = DfiChecker(p, check_arbitration=False)
+    if arm is not None:
+        stream.event(stream.t0 + 1, lambda target: target.arm_reconfig(arm))
+    return stream, checker
+
+
+def test_reconfiguration_mrs_timing():
+    p = param_sets.load("ddr4_2933_jedec")
+    order = (3, 5, 4, 2, 1, 0)
+    stream, checker = reconfig_stream(p, order, arm=True)
+    expect_clean(stream.run(checker=checker, finish=stream.t0 + 400))
+    assert checker.stats["reconfig_sequences"] == 1
+
+    print("first MRS one cycle after PREA + tRP")
+    stream, checker = reconfig_stream(p, order, shifts={0: 4})
+    expect_fault(stream.run(checker=checker), "tRP after PREA")
+    print("fourth MRS one cycle after the tMRD of the third")
+    stream, checker = reconfig_stream(p, order, shifts={3: 4})
+    expect_fault(stream.run(checker=checker), "tMRD after the MRS before")
+
+
+def test_reconfiguration_arming():
+    p = param_sets.load("short_timing")
+    order = (3, 5, 4, 2, 1, 0)
+    late = 4 * 400
+
+    print("armed for an MRS replay, PREA alone, then an ACT")
+    stream, checker = reconfig_stream(p, (), arm=True, tail=late)
+    expect_fault(stream.run(checker=checker), "before the replay was complete")
+    print("armed for an MRS replay, PREA alone at the end of the run")
+    stream, checker = reconfig_stream(p, (), arm=True)
+    expect_fault(stream.run(checker=checker, finish=stream.t0 + 200), "unfinished")
+    print("replay cut short after three MRS")
+    stream, checker = reconfig_stream(p, order[:3], tail=late)
+    expect_fault(stream.run(checker=checker), "before the replay was complete")
+    print("armed without MRS, PREA alone then an ACT")
+    stream, checker = reconfig_stream(p, (), arm=False, tail=late)
+    expect_clean(stream.run(checker=checker, finish=stream.t0 + 600))
+    print("armed without MRS, but MRS follow")
+    stream, checker = reconfig_stream(p, order, arm=False)
+    expect_fault(stream.run(checker=checker), "changed no mode register")
+    print("armed, and no PREA by the end of the run")
+    stream = legal(p)
+    stream.event(stream.t0 + 1, lambda target: target.arm_reconfig(True))
+    expect_fault(stream.run(finish=stream.t0 + 100), "placed no PREA")
+
+
+def test_open_row_policy():
+    p = param_sets.load("short_timing")
+    act2 = phase0(p.tRAS) + phase0(p.tRP) + 8
+
+    def run(row):
+        return (legal(p).add(0, command("ACT", 0, row=5)).add(phase0(p.tRAS), command("PRE", 0))
+                .add(act2, command("ACT", 0, row=row)).run())
+
+    expect_clean(run(6))
+    expect_fault(run(5), "open-row policy")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_init_handshake_levels(set_name):
+    p = param_sets.load(set_name)
+
+    def run(extra, **kwargs):
+        stream = Stream(p).build_init(**kwargs)
+        stream.events = [(0, "watch_levels", 0)] + stream.events + extra
+        return stream.run()
+
+    base = Stream(p)
+    good = [(base.init_complete + 1, "init_start_fall", 0), (base.train_done + 1, "train_start_fall", 0)]
+    print(f"{set_name}: handshakes released in the cycle after I and after train done")
+    expect_clean(run(good))
+    print(f"{set_name}: dfi_init_start held one cycle longer")
+    expect_fault(run([(base.init_complete + 2, "init_start_fall", 0)]), "dfi_init_start fell")
+    print(f"{set_name}: dfi_init_start dropped before dfi_init_complete")
+    expect_fault(run([(base.init_complete - 1, "init_start_fall", 0)]), "before dfi_init_complete")
+    print(f"{set_name}: dfi_train_start held one cycle longer, and dropped early")
+    expect_fault(run([(base.train_done + 2, "train_start_fall", 0)]), "dfi_train_start fell")
+    expect_fault(run([(base.train_done - 1, "train_start_fall", 0)]), "before dfi_train_done")
+    print(f"{set_name}: dfi_train_start one cycle after the waits end")
+    expect_fault(run(good, train_start=base.train_start + 1), "dfi_train_start rose")
+    print(f"{set_name}: dfi_cke drops after T0 with dfi_reset_n high")
+    expect_fault(run(good + [(base.t0 + 10, "cke_fall", 0)]), "dfi_cke fell")
+    print(f"{set_name}: core reset, both pins fall in one cycle")
+    expect_clean(run(good + [(base.t0 + 10, "reset_n_fall", 0), (base.t0 + 10, "cke_fall", 0)]))
+    print(f"{set_name}: dfi_reset_n falls with dfi_cke left high")
+    expect_fault(run(good + [(base.t0 + 10, "reset_n_fall", 0), (base.t0 + 12, "cke_fall", 0)]), "dfi_cke stayed high")
+
+
+def test_reset_level_at_init_complete():
+    p = param_sets.load("short_timing")
+    first = Stream(p)
+    second_start = first.t0 + 50
+    again = Stream(p, start=second_start)
+    events = [(0, "watch_levels", 0)] + Stream(p).build_init().events
+    events += [(first.init_complete + 1, "init_start_fall", 0), (first.train_done + 1, "train_start_fall", 0)]
+    commands = Stream(p).build_init().commands
+    checker = DfiChecker(p, check_arbitration=False)
+    items = [(4 * cycle, 0, name) for cycle, name, _ in events] + [(clock, 1, cmd) for clock, cmd in commands]
+
+    print("second initialization with dfi_reset_n and dfi_cke left high at I")
+    items += [(4 * again.init_start, 0, "init_start"), (4 * again.init_complete, 0, "init_complete")]
+    for clock, kind, what in sorted(items, key=lambda item: (item[0], item[1])):
+        if kind == 0:
+            checker.event(clock // 4, what)
+        else:
+            checker.feed(clock // 4, clock % 4, what)
+    expect_fault(checker, "high when dfi_init_complete was seen")
+
+
+def test_zero_power_up_waits():
+    p = param_sets.load("short_timing").copy(T_RESET_CYC=0, T_CKE_CYC=0)
+    stream = Stream(p)
+    print("a wait of 0 cycles acts as 1")
+    checker = DfiChecker(p, check_arbitration=False)
+    checker.event(10, "init_start")
+    checker.event(15, "init_complete")
+    checker.event(17, "reset_n_rise")
+    checker.event(18, "cke_rise")
+    expect_clean(checker)
+    checker = DfiChecker(p, check_arbitration=False)
+    checker.event(10, "init_start")
+    checker.event(15, "init_complete")
+    checker.event(16, "reset_n_rise")
+    checker.event(16, "cke_rise")
+    expect_fault(checker, "dfi_reset_n rose")
+    expect_fault(checker, "dfi_cke rose")
+    assert stream.p.T_RESET_CYC == 0
+
+
+def test_initialization_mrs_with_short_waits():
+    p = param_sets.load("short_timing").copy(tMRD=1, tXPR=1)
+    checker = DfiChecker(p, check_arbitration=False)
+    checker.event(10, "init_start")
+    checker.event(15, "init_complete")
+    checker.event(16 + p.T_RESET_CYC, "reset_n_rise")
+    cke = 16 + p.T_RESET_CYC + p.T_CKE_CYC
+    checker.event(cke, "cke_rise")
+    print("MRS one cycle after the CKE rise and one cycle apart with tXPR and tMRD of 1")
+    for index, m in enumerate(INIT_ORDER):
+        checker.feed(cke + 1 + index, 0, command("MRS", mr=m, value=p.mr[m]))
+    expect_clean(checker)
+
+
+INIT_ORDER = (3, 6, 5, 4, 2, 1, 0)
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_requestor_command_gap(set_name):
+    p = param_sets.load(set_name)
+    act = 4 * 3
+    rd = phase0(max(act + p.tRCD, act + 8))
+    print(f"{set_name}: ACT and RD of requestor 0 two cycles apart and one cycle apart")
+    expect_clean(legal(p).add(act, command("ACT", 0, row=1)).add(rd, command("RD", 0)).run(arbitration=True))
+    short = p.copy(tRCD=4)
+    checker = legal(short).add(act, command("ACT", 0, row=1)).add(act + 4, command("RD", 0)).run(arbitration=True)
+    expect_fault(checker, "its previous command")
+    print(f"{set_name}: two RDs of requestor 0 to its two banks one cycle apart")
+    second = rd + max(4, p.tCCD_S)
+    stream = legal(p).add(act, command("ACT", 0, row=1)).add(act + p.tRRD_L + 4, command("ACT", 1, row=1))
+    base_rd = phase0(act + p.tRRD_L + 4 + max(p.tRCD, 8))
+    stream.add(base_rd, command("RD", 0)).add(base_rd + max(p.tCCD_L, 4), command("RD", 1))
+    checker = stream.run(arbitration=True)
+    if max(p.tCCD_L, 4) < 8:
+        expect_fault(checker, "its previous command")
+    else:
+        expect_clean(checker)
+    assert second > rd

@@ -8,7 +8,7 @@ import pytest
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 
 from env import params as param_sets  # noqa: E402
-from env.phy_model import DramRank, background_line, mr0_cl, mr0_with_cl, mr2_cwl, mr2_with_cwl  # noqa: E402
+from env.phy_model import DramRank, PhyModel, background_line, mr0_cl, mr0_with_cl, mr2_cwl, mr2_with_cwl  # noqa: E402
 
 SETS = param_sets.ALL_SETS
 
@@ -220,3 +220,61 @@ def test_write_data_at_dfi_latency_with_cwl_above_mr2():
     ctrl.run((p.tRCD + p.CWL) // 4 + 8)
     rank.assert_clean()
     assert rank.line(2, 40, 6) == pattern(3)
+
+
+class PinValue(int):
+    is_resolvable = True
+
+
+class Pin:
+    def __init__(self, value=0):
+        self.value = PinValue(value)
+
+    def set(self, value):
+        self.value = PinValue(value)
+
+
+class PinDut:
+    """DFI pins of the controller as plain values, for PhyModel.step without a simulator"""
+
+    OUTPUTS = ("dfi_reset_n", "dfi_cke", "dfi_init_start", "dfi_train_start", "dfi_act_n", "dfi_address", "dfi_bg",
+               "dfi_bank", "dfi_wrdata_en", "dfi_rddata_en", "dfi_wrdata", "dfi_wrdata_mask", "dfi_odt")
+    INPUTS = ("dfi_rddata", "dfi_rddata_valid", "dfi_init_complete", "dfi_train_done")
+
+    def __init__(self):
+        for name in self.OUTPUTS + self.INPUTS:
+            setattr(self, name, Pin())
+        self.dfi_cs_n = Pin(0xF)
+
+
+def test_pin_events_and_odt():
+    p = param_sets.load("short_timing")
+    dut = PinDut()
+    rank = DramRank(p, init_delay=2)
+    phy = PhyModel(dut, rank, None)
+    events = []
+    phy.event_listeners.append(lambda cycle, name, phase: events.append((cycle, name)))
+
+    def step(**pins):
+        for name, value in pins.items():
+            getattr(dut, "dfi_" + name).set(value)
+        phy.step()
+
+    print("rises and falls of every handshake and DRAM pin")
+    step()
+    step(init_start=1)
+    step()
+    step()
+    step(init_start=0, reset_n=0xF)
+    step(cke=0xF)
+    step(train_start=1)
+    step(train_start=0)
+    step(cke=0, reset_n=0)
+    names = [name for _, name in events]
+    assert names == ["watch_levels", "init_start", "init_complete", "reset_n_rise", "init_start_fall", "cke_rise",
+                     "train_start", "train_start_fall", "reset_n_fall", "cke_fall"], names
+    assert rank.error_count == 0, rank.report()
+
+    print("dfi_odt high on one phase")
+    step(odt=0b0100)
+    assert any("dfi_odt" in text for text in rank.errors), rank.report()
