@@ -410,6 +410,155 @@ Data, monitor, refresh and resets
      - ``c_irq_rise``, ``c_part_refused``
      - Register model, the register header check
 
+DFI timing, initialization and refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DFI timing checker judges every top-level test from the commands and
+pin edges on DFI alone. The rules below were added to it after a review of
+the checker against the interface specification. Each one has a case in
+``dv/env/tests/test_dfi_checker.py`` that feeds a hand-made command stream
+which breaks it by one clock or one cycle and requires the checker to
+report it, next to a stream at the limit that must pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Rule (specification section)
+     - What the checker requires
+     - Unit test
+   * - Refresh PREA placement (Refresh)
+     - A refresh PREA is at phase 0 of exactly the first cycle from
+       max(D + 2, L + 2) at which tRAS, tRTP and write recovery of every
+       open bank, tRFC of the previous REF and the end of a running
+       reconfiguration (tRP after its PREA, tMOD after its last MRS) allow it
+     - ``test_refresh_prea_placement`` (3 sets)
+   * - Drain (Refresh)
+     - From the due cycle to the REF, each requestor places at most one RD
+       or WR, because only an access that started before the due cycle may
+       drain and the next one starts after its RD or WR
+     - ``test_one_drain_access_per_requestor`` (3 sets)
+   * - Refresh bound P (Refresh)
+     - With ``pending_limit_cyc`` set, no refresh stays pending longer than
+       P cycles from its due cycle. It is left out for a refresh that waited
+       for a reconfiguration.
+     - ``test_pending_limit`` (3 sets)
+   * - Phase placement (Global FIFO arbitration)
+     - A FIFO command at phase 1 to 3 was not legal at any free earlier
+       phase of its cycle, with legality taken from its own bank's entry
+       constraints, the rank constraints against the commands before that
+       phase and the quiet periods of REF, MRS and ZQCL
+     - ``test_earliest_free_phase`` (3 sets)
+   * - One command of each kind per cycle (Global FIFO arbitration)
+     - At most one ACT, one RD or WR and one PRE per cycle
+     - ``test_one_pre_per_cycle``
+   * - Requestor spacing (FIFO entry)
+     - A requestor's command is at least 2 cycles after its previous one
+     - ``test_requestor_command_gap`` (3 sets)
+   * - Open-row policy (Command generation)
+     - The first ACT to a bank after a PRE opens a different row
+     - ``test_open_row_policy``
+   * - Initialization handshakes (Initialization)
+     - ``dfi_train_start`` rises exactly in the cycle in which the tZQinit
+       and tDLLK waits end, ``dfi_init_start`` falls in cycle I + 1 and
+       ``dfi_train_start`` in the cycle after ``dfi_train_done`` is seen
+     - ``test_init_handshake_levels`` (3 sets)
+   * - DRAM reset and CKE levels (Initialization, Resets)
+     - ``dfi_reset_n`` and ``dfi_cke`` are low when ``dfi_init_complete``
+       is first seen, ``dfi_cke`` never falls alone after the CKE rise, and
+       ``dfi_reset_n`` never falls while ``dfi_cke`` stays high
+     - ``test_init_handshake_levels``,
+       ``test_reset_level_at_init_complete``
+   * - Waits of 0 (Initialization)
+     - ``T_RESET_CYC`` and ``T_CKE_CYC`` of 0 act as 1, and every wait ends
+       at least one cycle after its event, so MRS with a tMRD of 0 are one
+       cycle apart
+     - ``test_zero_power_up_waits``,
+       ``test_initialization_mrs_with_short_waits``
+   * - MRS replay timing and completeness (Reconfiguration)
+     - The first MRS of a replay is at the first phase 0 tRP after its
+       PREA and each later one tMRD after the one before, and a started
+       replay runs to its end. After ``arm_reconfig`` the next PREA outside
+       a refresh must be followed by the replay, or by no MRS at all after
+       a partition write alone.
+     - ``test_reconfiguration_mrs_timing``,
+       ``test_reconfiguration_arming``
+
+The PHY model reports ``dfi_odt`` high on any phase as an error, and it
+now passes the falling edges of ``dfi_reset_n``, ``dfi_cke``,
+``dfi_init_start`` and ``dfi_train_start`` to the checker
+(``test_phy_model.test_pin_events_and_odt``). The phase placement and the
+requestor spacing are rules of the arbiter and the generators, so the
+hand-made timing streams of the unit tests turn them off with
+``check_arbitration=False``. Every testbench that drives the checker from
+the design or from the reference model keeps them on.
+
+The top-level tests in ``dv/tests/test_spec_dfi.py`` drive the design into
+the cases these rules judge. Each one ends with the environment's final
+checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it drives and asserts
+   * - ``test_open_row_commands`` (short, jedec)
+     - Batches of up to four reads or four writes on every port, a third
+       of them to another row, through refreshes. A generator model takes
+       each port's lines in AR and AW order and requires every ACT, PRE, RD
+       and WR to belong to the port's oldest open access, with the bank,
+       row and column of its address, an ACT only to an idle bank and a PRE
+       only to a bank holding another row.
+   * - ``test_refresh_eight_ports`` (short, jedec)
+     - Traffic on all eight ports through 8 refreshes (short) or 2
+       (jedec), with P from the bound calculator as the pending limit. At
+       least one hold must drain two or more RD or WR.
+   * - ``test_refresh_due_while_pending``
+     - A tREFI 5 cycles longer than an idle refresh, so that a drain makes
+       the next refresh fall due while one is pending. Its PREA must wait
+       for tRFC of the REF before it.
+   * - ``test_ref_limit_and_late``
+     - Idle refreshes, whose delay is 2 + ceil(tRP / 4) cycles.
+       ``ERR.REF_LATE`` stays clear with ``REF_LIMIT`` at that delay, is set
+       with ``irq`` one below it, and clears on a write of 1.
+   * - ``test_reconfiguration_replay``
+     - MRS replays after writes to ``MR[1]`` (a new value), ``CWL`` and
+       ``MR[6]`` with training off (MR6 replayed), and a PREA alone after
+       a ``PART`` write
+   * - ``test_reconfiguration_near_refresh``
+     - Thirteen MRS replays whose drain release is swept from 24 cycles
+       before a due cycle to 9 after it, so that the refresh waits for the
+       replay and the replay for the refresh
+   * - ``test_init_without_training``
+     - Initialization with ``CTRL.TRAIN_EN`` clear, traffic through two
+       refreshes, then a second initialization with training while
+       drained, in which every pin edge of the sequence must appear
+   * - ``test_zero_waits``
+     - Initialization with ``T_RESET_CYC``, ``T_CKE_CYC``, tXPR, tMRD and
+       tMOD at 0, so that the MRS and the ZQCL are one cycle apart
+
+These rules are still not judged by the DFI checker, and you should read
+the named tests as the only evidence for them:
+
+* That the one RD or WR a requestor drains belongs to an access that
+  started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
+* Age order across cycles, entry clocks and the class of an access (the
+  reference model tests).
+* The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise,
+  which follow a ``CTRL`` write through the APB crossing.
+* DFI data timing, which the PHY model checks from the MR2 CWL and the
+  latencies it was built with. It does not follow a later write of
+  ``TPHY_WRLAT``, ``TPHY_WRDATA``, ``TRDDATA_EN`` or ``TPHY_RDLAT`` alone.
+  Zero write data between bursts is checked only in
+  ``test_refresh_cases.test_wrdata_zero_without_data``.
+* Whether ``dfi_reset_n`` and ``dfi_cke`` rise on all four phases of their
+  cycle, which the specification does not state.
+* A refresh held while a second one falls due. With its default limit the
+  checker reports any REF after the next due cycle, so a test of that case
+  must pass a larger ``ref_limit_cyc``.
+* When ``CTRL.TRAIN_EN`` is sampled during initialization.
+
 Corner cases of the requirements
 --------------------------------
 

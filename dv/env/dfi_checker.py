@@ -75,6 +75,7 @@ class DfiChecker:
             "pending_max": None,
             "hold_rdwr_max": 0,
             "queued_refreshes": 0,
+            "refreshes_after_reconfig": 0,
             "init_sequences": 0,
             "reconfig_sequences": 0,
             "late_phase_checks": 0,
@@ -133,6 +134,7 @@ class DfiChecker:
         self.hold_owners = set()
         self.hold_last_rdwr = None
         self.refresh_overlap = False
+        self.prea_undecided = None
         self.pending_end = NEVER
         self.request_cycle = [NEVER] * 8
 
@@ -215,6 +217,7 @@ class DfiChecker:
 
     def finish(self, cycle):
         self._settle(cycle + 1)
+        self._resolve_prea("end")
         self._check_overdue(cycle)
         if self.armed_reconfig is not None:
             self._error(4 * cycle, "an armed reconfiguration placed no PREA by the end of the run")
@@ -369,6 +372,7 @@ class DfiChecker:
             self.prea_pending = None
 
         self._check_overdue(cycle)
+        self._resolve_prea(name)
         self._check_reconfig_end(clock, name)
         self._check_init_step(clock, command)
         self._check_quiet_periods(clock, name)
@@ -651,41 +655,62 @@ class DfiChecker:
         self._pre_bank(clock, bank, "PRE")
 
     def _on_prea(self, clock, command):
-        refresh = self._in_hold(clock // 4)
-        if refresh:
-            self._check_refresh_prea(clock)
+        # A PREA from the due cycle on is a refresh's when a REF follows it, else a reconfiguration's.
+        if self.init_phase == "running" and self._in_hold(clock // 4):
+            self.prea_undecided = (clock, self._refresh_prea_expectation())
+        elif self.init_phase == "running":
+            self._start_reconfig(clock)
         for bank in range(16):
             if self.open_row[bank] is not None:
                 self._pre_bank(clock, bank, "PREA")
             else:
                 self.bank_pre[bank] = max(self.bank_pre[bank], clock)
         self.prea_pending = clock
-        if self.init_phase == "running" and not refresh:
-            self.reconfig_index = 0
-            self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tRP)
-            self.reconfig_expect_mrs = self.armed_reconfig
-            self.armed_reconfig = None
-            self.reconfig_busy_until = clock + self.params.tRP
 
-    def _check_refresh_prea(self, clock):
+    def _start_reconfig(self, clock):
+        self.reconfig_index = 0
+        self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tRP)
+        self.reconfig_expect_mrs = self.armed_reconfig
+        self.armed_reconfig = None
+        self.reconfig_busy_until = clock + self.params.tRP
+
+    def _resolve_prea(self, name):
+        if self.prea_undecided is None:
+            return
+        clock, expectation = self.prea_undecided
+        self.prea_undecided = None
+        if name in ("MRS", "PREA"):
+            self._start_reconfig(clock)
+        else:
+            self._check_refresh_prea(clock, *expectation)
+
+    def _refresh_prea_expectation(self):
         """PREA at phase 0 of the first cycle from max(D + 2, L + 2) at which every bank allows a PRE."""
         p = self.params
-        k = self.refs_done + 1
-        due, _ = self._refresh_window(k)
+        due, _ = self._refresh_window(self.refs_done + 1)
         floor = due + 2
         if self.hold_last_rdwr is not None:
             floor = max(floor, self.hold_last_rdwr // 4 + 2)
-        ready = [4 * floor, self.last_ref + p.tRFC]
+        ready = [4 * floor, self.last_ref + p.tRFC, self.reconfig_busy_until]
         for bank in range(16):
             if self.open_row[bank] is not None:
                 ready += [self.bank_act[bank] + p.tRAS, self.bank_rd[bank] + p.tRTP, self.bank_wr[bank] + p.CWL + 4 + p.tWR]
-        expected = self._phase0_at_or_after(max(ready))
+        return self._phase0_at_or_after(max(ready)), self.reconfig_busy_until >= 4 * due
 
-        # A reconfiguration that runs at the due cycle holds the PREA to its end, which DFI does not show exactly.
-        self.refresh_overlap = self.reconfig_busy_until >= 4 * due
-        if clock < expected or (clock > expected and not self.refresh_overlap):
-            self._error(clock, f"refresh {k} PREA at clock {clock}, expected {expected} (due cycle {due}, "
-                               f"last drain RD or WR at {self.hold_last_rdwr}, then tRAS, tRTP and write recovery)")
+    def _check_refresh_prea(self, clock, expected, overlap):
+        k = self.refs_done + 1
+        due, _ = self._refresh_window(k)
+        self.refresh_overlap = overlap
+        why = f"due cycle {due}, last drain RD or WR at {self.hold_last_rdwr}, then tRAS, tRTP and write recovery"
+
+        # After a reconfiguration the specification fixes only that the refresh waits for its end.
+        if overlap:
+            self.stats["refreshes_after_reconfig"] += 1
+            self.stats["reconfig_wait_extra"] = max(self.stats.get("reconfig_wait_extra", 0), (clock - expected) // 4)
+            if clock < expected:
+                self._error(clock, f"refresh {k} PREA at clock {clock}, before {expected} ({why}, the end of a reconfiguration)")
+        elif clock != expected:
+            self._error(clock, f"refresh {k} PREA at clock {clock}, expected {expected} ({why})")
 
     def _on_ref(self, clock, command):
         self._all_idle(clock, "REF")

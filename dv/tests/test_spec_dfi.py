@@ -376,3 +376,43 @@ async def test_refresh_due_while_pending(dut):
 
     # Refreshes come every few cycles here, so REF_MAX is not compared, because no quiet moment exists to read it.
     await finish(env, problems, ref_max=False)
+
+
+@cocotb.test()
+async def test_reconfiguration_near_refresh(dut):
+    """MRS replays whose drain release is swept across a due cycle, so that each waits for the other in turn."""
+    env = await setup(dut, "short_timing", max_cycles=40_000)
+    p = env.params
+    checker = env.checker
+    log = CommandLog(env)
+    problems = []
+    offsets = range(-24, 12, 3)
+    first = {"refresh": 0, "reconfiguration": 0}
+    for offset in offsets:
+        await env.refresh_quiet()
+        await env.drain()
+        await env.write_drain_only("MR[1]", p.mr[1])
+        checker.arm_reconfig(True)
+        due = env.next_refresh_due()
+        await env.wait_for_cycle(due + offset)
+        since = 4 * env.cycle
+        await env.write_reg("CTRL", env.ctrl_value())
+        await env.wait_status(regs.STATUS_RESEQ_BUSY, value=0)
+        await wait_until(env, lambda: log.of("REF", since=4 * due), p.tREFI // 4, "the refresh")
+
+        # Order the refresh and the replay by their REF and first MRS
+        mrs = [clock // 4 for clock, _ in log.of("MRS", since=since)]
+        ref = log.of("REF", since=4 * due)[0][0] // 4
+        which = "reconfiguration" if mrs and mrs[0] < ref else "refresh"
+        first[which] += 1
+        env.log.info("release %+d cycles from due cycle %d: MRS in cycles %s to %s, REF %d, %s first",
+                     offset, due, mrs[0] if mrs else None, mrs[-1] if mrs else None, ref, which)
+        await run_traffic(env, range(8), 3, seed=840 + offset, limit_cycles=10_000)
+
+    env.log.info("order over the sweep %s, %d refreshes waited for a reconfiguration, their PREA up to %s cycles "
+                 "after its end", first, checker.stats["refreshes_after_reconfig"], checker.stats.get("reconfig_wait_extra"))
+    if not checker.stats["refreshes_after_reconfig"] or not first["refresh"]:
+        problems.append(f"stimulus: the sweep did not place each before the other ({first})")
+    if checker.stats["reconfig_sequences"] != len(offsets):
+        problems.append(f"{checker.stats['reconfig_sequences']} MRS replays for {len(offsets)} releases")
+    await finish(env, problems)

@@ -736,3 +736,32 @@ def test_requestor_command_gap(set_name):
     else:
         expect_clean(checker)
     assert second > rd
+
+
+def test_refresh_after_reconfiguration():
+    p = param_sets.load("short_timing")
+    due = due_of(legal(p))
+    order = (3, 5, 4, 2, 1, 0)
+
+    def run(reconfig_prea, refresh_prea):
+        stream = legal(p)
+        stream.commands.append((reconfig_prea, command("PREA")))
+        clock = phase0(reconfig_prea + p.tRP)
+        for m in order:
+            stream.commands.append((clock, command("MRS", mr=m, value=p.mr[m] & ~0x100 if m == 0 else p.mr[m])))
+            last = clock
+            clock = phase0(clock + p.tMRD)
+        end = phase0(last + p.tMOD)
+        prea = refresh_prea(end)
+        stream.commands.append((prea, command("PREA")))
+        stream.commands.append((phase0(prea + p.tRP), command("REF")))
+        return stream.run(finish=due + 200)
+
+    for start in (4 * (due - 3), 4 * (due + 1)):
+        print(f"replay PREA in cycle {start // 4}, due cycle {due}: refresh PREA at the end of the replay and later")
+        checker = run(start, lambda end: max(end, 4 * (due + 2)))
+        expect_clean(checker)
+        assert checker.stats["refreshes_after_reconfig"] == 1 and checker.stats["reconfig_sequences"] == 1
+        expect_clean(run(start, lambda end: max(end, 4 * (due + 2)) + 12))
+        print("refresh PREA one cycle before the replay's tMOD has passed")
+        expect_fault(run(start, lambda end: max(end, 4 * (due + 2)) - 4), "the end of a reconfiguration")
