@@ -24,7 +24,8 @@ API
         "init_complete" (first cycle dfi_init_complete is high),
         "reset_n_rise", "reset_n_fall", "cke_rise", "cke_fall",
         "init_start_fall", "train_start", "train_start_fall", "train_done",
-        "init_done" (STATUS.INIT_DONE set, cycle T0), and "watch_levels",
+        "init_done" (STATUS.INIT_DONE set, cycle T0), "core_reset" (rst_n
+        asserted, which ends any initialization), and "watch_levels",
         which a feeder sends once to say that it reports falling edges too,
         so that the level rules apply. T0 is
         the cycle after dfi_train_done is first high, or without training
@@ -236,6 +237,9 @@ class DfiChecker:
         self._settle(cycle)
         if name == "watch_levels":
             self.watch_levels = True
+        elif name == "core_reset":
+            self.armed_reconfig = None
+            self._dram_reset()
         elif name == "reset_n_fall":
             self.reset_n_level = 0
             if self.watch_levels and self.cke_level:

@@ -27,8 +27,8 @@ API
         Cocotb driver and monitor on the DUT's DFI pins. listeners: list of
         callables f(cycle, phase, command) called for every command,
         event_listeners: f(cycle, name, phase) for signal events (as in
-        DfiChecker.event, rises and falls). dfi_odt high on any phase is an
-        error of the rank. cycle: current cycle number (falling edges of
+        DfiChecker.event, rises and falls, and "core_reset" when rst_n is
+        seen low). dfi_odt high on any phase is an error of the rank. cycle: current cycle number (falling edges of
         clk since start). start() launches the coroutine.
     background_line(bank, row, col_burst) -> 64 bytes never written before
     mr0_cl(value), mr2_cwl(value), mr0_with_cl(value, cl), mr2_with_cwl(value, cwl)
@@ -329,7 +329,7 @@ class PhyModel:
         self.event_listeners = []
         self.command_count = 0
         self._task = None
-        self._last = {"reset_n": 0, "cke": 0, "init_start": 0, "train_start": 0}
+        self._last = {"reset_n": 0, "cke": 0, "init_start": 0, "train_start": 0, "rst_n": 1}
         self._init_complete = 0
         self._train_done = 0
         self._rddata_driven = False
@@ -375,6 +375,12 @@ class PhyModel:
         if not self._levels_announced:
             self._levels_announced = True
             self._event("watch_levels")
+
+        # Report the core reset first, because it takes every DFI output to its reset state
+        rst_n = int(dut.rst_n.value)
+        if not rst_n and last["rst_n"]:
+            self._event("core_reset")
+        last["rst_n"] = rst_n
 
         # Report falls after rises of the same signal, and the reset fall ahead of the CKE fall
         if reset_n and not last["reset_n"]:

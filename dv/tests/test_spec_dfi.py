@@ -289,29 +289,59 @@ async def test_reconfiguration_replay(dut):
     await finish(env, problems)
 
 
+class ReadyWatch:
+    """First cycle of every initialization in which AWREADY of port 0 is high"""
+
+    def __init__(self, env):
+        self.env = env
+        self.open_cycles = []
+        self.waiting = False
+        env.add_event_listener(self.on_event)
+        env.cycle_listeners.append(self.on_cycle)
+
+    def on_event(self, cycle, name, phase):
+        if name == "init_start":
+            self.waiting = True
+
+    def on_cycle(self, cycle):
+        if self.waiting and int(self.env.dut.axi0_awready.value):
+            self.waiting = False
+            self.open_cycles.append(cycle)
+
+
 @cocotb.test()
 async def test_init_without_training(dut):
-    """Initialization with CTRL.TRAIN_EN clear, traffic through refreshes, then a second one with training."""
-    env = await setup(dut, "short_timing", train_en=False, max_cycles=40_000)
+    """Initialization with CTRL.TRAIN_EN clear and tDLLK past tZQinit, then a second one with training and a new MR1."""
+    params = param_sets.load("short_timing")
+    params = params.copy(tDLLK=params.tZQinit + 160, name="short_long_dllk")
+    env = Env(dut, params, seed=SEED, train_en=False, max_cycles=40_000)
+    await env.start()
+    ready = ReadyWatch(env)
     events = []
     env.add_event_listener(lambda cycle, name, phase: events.append((cycle, name)))
+    await env.bring_up(bounds=bound_table(params))
     problems = []
-    p = env.params
+    t0 = [env.checker.t0_low]
     if env.checker.stats["init_sequences"] != 1:
         problems.append(f"{env.checker.stats['init_sequences']} initializations seen without training")
     refs = env.checker.refs_done
     await run_traffic(env, range(8), 20, seed=811, limit_cycles=30_000)
-    await wait_until(env, lambda: env.checker.refs_done >= refs + 2, 3 * p.tREFI // 4, "two refreshes")
+    await wait_until(env, lambda: env.checker.refs_done >= refs + 2, 3 * params.tREFI // 4, "two refreshes")
 
-    env.log.info("drain, then initialize again with training")
+    env.log.info("drain, write MR1, then initialize again with training")
     await env.drain()
     first = len(events)
+    new = params.copy(mr=[value ^ 0x0002 if m == 1 else value for m, value in enumerate(params.mr)])
+    await env.write_drain_only("MR[1]", new.mr[1])
+    env.params = new
+    env.checker.set_params(new)
     env.train_en = True
     env.checker.set_train_en(True)
     await env.write_reg("CTRL", env.ctrl_value(init_start=True, drain=True))
     env.adopt_dram_contents()
     await env.wait_status(regs.STATUS_INIT_DONE, value=0, limit=2000)
     await env.wait_status(regs.STATUS_INIT_DONE, limit=20_000)
+    t0.append(env.checker.t0_low)
     await env.undrain()
     names = [name for _, name in events[first:]]
     env.log.info("pin events of the second initialization: %s", names)
@@ -322,9 +352,14 @@ async def test_init_without_training(dut):
     if env.checker.stats["init_sequences"] != 2:
         problems.append(f"{env.checker.stats['init_sequences']} initializations seen, expected 2")
 
+    # The ports open in T0, and the second initialization holds them closed while drained
+    env.log.info("T0 of the two initializations %s, AWREADY of port 0 first high in cycles %s", t0, ready.open_cycles)
+    if not ready.open_cycles or ready.open_cycles[0] != t0[0]:
+        problems.append(f"AWREADY first high in cycle {ready.open_cycles[:1]}, T0 is cycle {t0[0]}")
+
     refs = env.checker.refs_done
     await run_traffic(env, range(8), 20, seed=812, limit_cycles=30_000)
-    await wait_until(env, lambda: env.checker.refs_done >= refs + 1, 2 * p.tREFI // 4, "a refresh")
+    await wait_until(env, lambda: env.checker.refs_done >= refs + 1, 2 * params.tREFI // 4, "a refresh")
     await finish(env, problems)
 
 

@@ -765,3 +765,18 @@ def test_refresh_after_reconfiguration():
         expect_clean(run(start, lambda end: max(end, 4 * (due + 2)) + 12))
         print("refresh PREA one cycle before the replay's tMOD has passed")
         expect_fault(run(start, lambda end: max(end, 4 * (due + 2)) - 4), "the end of a reconfiguration")
+
+
+def test_core_reset_in_handshake():
+    p = param_sets.load("short_timing")
+
+    def run(events):
+        checker = DfiChecker(p, check_arbitration=False)
+        for cycle, name in events:
+            checker.event(cycle, name)
+        return checker
+
+    print("core reset while dfi_init_start is high")
+    expect_clean(run([(0, "watch_levels"), (10, "init_start"), (12, "core_reset"), (12, "init_start_fall")]))
+    print("dfi_init_start dropped while dfi_init_complete was not seen, without a core reset")
+    expect_fault(run([(0, "watch_levels"), (10, "init_start"), (12, "init_start_fall")]), "before dfi_init_complete")

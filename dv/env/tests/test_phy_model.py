@@ -245,6 +245,7 @@ class PinDut:
         for name in self.OUTPUTS + self.INPUTS:
             setattr(self, name, Pin())
         self.dfi_cs_n = Pin(0xF)
+        self.rst_n = Pin(1)
 
 
 def test_pin_events_and_odt():
@@ -257,7 +258,7 @@ def test_pin_events_and_odt():
 
     def step(**pins):
         for name, value in pins.items():
-            getattr(dut, "dfi_" + name).set(value)
+            getattr(dut, name if name == "rst_n" else "dfi_" + name).set(value)
         phy.step()
 
     print("rises and falls of every handshake and DRAM pin")
@@ -274,6 +275,13 @@ def test_pin_events_and_odt():
     assert names == ["watch_levels", "init_start", "init_complete", "reset_n_rise", "init_start_fall", "cke_rise",
                      "train_start", "train_start_fall", "reset_n_fall", "cke_fall"], names
     assert rank.error_count == 0, rank.report()
+
+    print("core reset reported ahead of the pin falls it causes")
+    events.clear()
+    step(reset_n=0xF, cke=0xF)
+    step(rst_n=0, reset_n=0, cke=0)
+    assert [name for _, name in events] == ["reset_n_rise", "cke_rise", "core_reset", "reset_n_fall", "cke_fall"], events
+    step(rst_n=1)
 
     print("dfi_odt high on one phase")
     step(odt=0b0100)
