@@ -430,9 +430,15 @@ report it, next to a stream at the limit that must pass.
    * - Refresh PREA placement (Refresh)
      - A refresh PREA is at phase 0 of exactly the first cycle from
        max(D + 2, L + 2) at which tRAS, tRTP and write recovery of every
-       open bank, tRFC of the previous REF and the end of a running
-       reconfiguration (tRP after its PREA, tMOD after its last MRS) allow it
-     - ``test_refresh_prea_placement`` (3 sets)
+       open bank and tRFC of the previous REF allow it. After a
+       reconfiguration that runs at the due cycle it must not come before
+       the reconfiguration's end (tRP after its PREA, tMOD after its last
+       MRS), and how much later is not checked, because the specification
+       does not fix it. A PREA from the due cycle on counts as the
+       refresh's when a REF follows it and as a reconfiguration's when an
+       MRS or another PREA does.
+     - ``test_refresh_prea_placement`` (3 sets),
+       ``test_refresh_after_reconfiguration``
    * - Drain (Refresh)
      - From the due cycle to the REF, each requestor places at most one RD
        or WR, because only an access that started before the due cycle may
@@ -468,7 +474,8 @@ report it, next to a stream at the limit that must pass.
        is first seen, ``dfi_cke`` never falls alone after the CKE rise, and
        ``dfi_reset_n`` never falls while ``dfi_cke`` stays high
      - ``test_init_handshake_levels``,
-       ``test_reset_level_at_init_complete``
+       ``test_reset_level_at_init_complete``,
+       ``test_core_reset_in_handshake``
    * - Waits of 0 (Initialization)
      - ``T_RESET_CYC`` and ``T_CKE_CYC`` of 0 act as 1, and every wait ends
        at least one cycle after its event, so MRS with a tMRD of 0 are one
@@ -485,9 +492,9 @@ report it, next to a stream at the limit that must pass.
        ``test_reconfiguration_arming``
 
 The PHY model reports ``dfi_odt`` high on any phase as an error, and it
-now passes the falling edges of ``dfi_reset_n``, ``dfi_cke``,
-``dfi_init_start`` and ``dfi_train_start`` to the checker
-(``test_phy_model.test_pin_events_and_odt``). The phase placement and the
+passes the falling edges of ``dfi_reset_n``, ``dfi_cke``,
+``dfi_init_start`` and ``dfi_train_start`` and the assertion of ``rst_n``
+to the checker (``test_phy_model.test_pin_events_and_odt``). The phase placement and the
 requestor spacing are rules of the arbiter and the generators, so the
 hand-made timing streams of the unit tests turn them off with
 ``check_arbitration=False``. Every testbench that drives the checker from
@@ -510,10 +517,14 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
        and WR to belong to the port's oldest open access, with the bank,
        row and column of its address, an ACT only to an idle bank and a PRE
        only to a bank holding another row.
-   * - ``test_refresh_eight_ports`` (short, jedec)
+   * - ``test_open_row_partitions`` (mixed, single)
+     - The same checks on ``short_timing`` with requestors of 8, 4, 2, 1
+       and 1 banks and three without banks, or with one requestor owning
+       all 16 banks. Every owned bank must be opened.
+   * - ``test_refresh_eight_ports`` (3 sets)
      - Traffic on all eight ports through 8 refreshes (short) or 2
-       (jedec), with P from the bound calculator as the pending limit. At
-       least one hold must drain two or more RD or WR.
+       (jedec, cl22), with P from the bound calculator as the pending
+       limit. At least one hold must drain two or more RD or WR.
    * - ``test_refresh_due_while_pending``
      - A tREFI 5 cycles longer than an idle refresh, so that a drain makes
        the next refresh fall due while one is pending. Its PREA must wait
@@ -531,9 +542,11 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
        before a due cycle to 9 after it, so that the refresh waits for the
        replay and the replay for the refresh
    * - ``test_init_without_training``
-     - Initialization with ``CTRL.TRAIN_EN`` clear, traffic through two
-       refreshes, then a second initialization with training while
-       drained, in which every pin edge of the sequence must appear
+     - Initialization with ``CTRL.TRAIN_EN`` clear and tDLLK 160 clocks
+       longer than tZQinit. AWREADY of port 0 must first be high in T0.
+       After traffic through two refreshes, a second initialization with
+       training and a new MR1 value while drained, in which every pin edge
+       of the sequence must appear.
    * - ``test_zero_waits``
      - Initialization with ``T_RESET_CYC``, ``T_CKE_CYC``, tXPR, tMRD and
        tMOD at 0, so that the MRS and the ZQCL are one cycle apart

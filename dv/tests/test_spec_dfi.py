@@ -31,6 +31,7 @@ class GeneratorModel:
         self.done = {port: 0 for port in range(8)}
         self.first = set()
         self.met = {"hit": 0, "conflict": 0, "idle": 0}
+        self.opened = set()
         self.problems = []
         env.add_listener(self.feed)
         env.axi_listeners.append(self.on_axi)
@@ -82,6 +83,7 @@ class GeneratorModel:
             if self.rows[bank] is not None:
                 self._fail(f"{where}, which holds row {self.rows[bank]}")
             self.rows[bank] = command["row"]
+            self.opened.add(bank)
         elif name == "PRE":
             if self.rows[bank] == row:
                 self._fail(f"{where} closes row {row}, which {access} needs")
@@ -161,8 +163,46 @@ async def test_open_row_commands(dut, set_name):
     await finish(env, problems)
 
 
+# Bank masks: 8, 4, 2, 1 and 1 banks and three requestors without banks, or all 16 banks to requestor 2
+PARTITIONS = {
+    "mixed": [0x00FF, 0x0F00, 0x3000, 0x4000, 0x8000, 0, 0, 0],
+    "single": [0, 0, 0xFFFF, 0, 0, 0, 0, 0],
+}
+
+
 @cocotb.test()
-@cocotb.parametrize(set_name=[param_sets.SetName.short, param_sets.SetName.jedec])
+@cocotb.parametrize(partition=list(PARTITIONS))
+async def test_open_row_partitions(dut, partition):
+    """The open-row commands of every owned bank count from 1 to 16, through refreshes."""
+    params = param_sets.load("short_timing").copy(part=PARTITIONS[partition], name=f"short_{partition}")
+    env = Env(dut, params, seed=SEED, max_cycles=60_000)
+    await env.start()
+    await env.bring_up(bounds=bound_table(params))
+    model = GeneratorModel(env)
+    rng = random.Random(851)
+    refs = env.checker.refs_done
+    ports = [port for port in range(8) if params.part[port]]
+    tasks = [cocotb.start_soon(batches(env, port, random.Random(rng.getrandbits(32)), 240 // len(ports), 0.35))
+             for port in ports]
+    for task in tasks:
+        await task
+    await ClockCycles(dut.clk, 40)
+
+    problems = list(model.problems)
+    owned = {bank for mask in params.part for bank in owned_banks(mask)}
+    env.log.info("accesses by the bank state met: %s, refreshes %d, ACTs by requestor %s", model.met,
+                 env.checker.refs_done - refs, env.checker.stats["act_by_req"])
+    if model.left():
+        problems.append(f"accesses without their RD or WR on DFI: {model.left()}")
+    if min(model.met.values()) < 10 or env.checker.refs_done - refs < 2:
+        problems.append(f"stimulus: bank states {model.met} and {env.checker.refs_done - refs} refreshes")
+    if model.opened != owned:
+        problems.append(f"stimulus: ACTs to banks {sorted(model.opened)}, owned banks {sorted(owned)}")
+    await finish(env, problems)
+
+
+@cocotb.test()
+@cocotb.parametrize(set_name=param_sets.SETS)
 async def test_refresh_eight_ports(dut, set_name):
     """Refreshes under traffic of all eight ports: drain, PREA, REF, the pending time P and REF_MAX."""
     env = await setup(dut, set_name, max_cycles=80_000)
