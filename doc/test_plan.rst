@@ -550,6 +550,11 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
    * - ``test_zero_waits``
      - Initialization with ``T_RESET_CYC``, ``T_CKE_CYC``, tXPR, tMRD and
        tMOD at 0, so that the MRS and the ZQCL are one cycle apart
+   * - ``test_core_reset_during_initialization`` (4 points)
+     - A core reset after the rise of ``dfi_init_start``, of
+       ``dfi_init_complete``, of ``dfi_cke`` or of ``dfi_train_start``. The
+       DFI outputs must hold their reset state, and the next
+       initialization, traffic and a refresh must pass the checker.
 
 These rules are still not judged by the DFI checker, and you should read
 the named tests as the only evidence for them:

@@ -491,3 +491,55 @@ async def test_reconfiguration_near_refresh(dut):
     if checker.stats["reconfig_sequences"] != len(offsets):
         problems.append(f"{checker.stats['reconfig_sequences']} MRS replays for {len(offsets)} releases")
     await finish(env, problems)
+
+
+def dfi_out_of_reset_state(dut):
+    wrong = []
+    if int(dut.dfi_reset_n.value) != 0:
+        wrong.append("dfi_reset_n")
+    if int(dut.dfi_cke.value) != 0:
+        wrong.append("dfi_cke")
+    if int(dut.dfi_cs_n.value) != 0xF:
+        wrong.append("dfi_cs_n")
+    if int(dut.dfi_wrdata_en.value) or int(dut.dfi_rddata_en.value):
+        wrong.append("data enables")
+    return wrong
+
+
+# Pin event of the first initialization after which the core reset is asserted
+RESET_POINTS = {"handshake": "init_start", "dram_reset": "init_complete", "mrs": "cke_rise", "training": "train_start"}
+
+
+@cocotb.test()
+@cocotb.parametrize(point=list(RESET_POINTS))
+async def test_core_reset_during_initialization(dut, point):
+    """A core reset at each step of initialization, the DFI reset state, then a full initialization and traffic."""
+    params = param_sets.load("short_timing")
+    env = Env(dut, params, seed=SEED, max_cycles=40_000)
+    await env.start()
+    events = []
+    env.add_event_listener(lambda cycle, name, phase: events.append(name))
+    await env.program()
+    await env.write_reg("CTRL", env.ctrl_value(init_start=True))
+    await wait_until(env, lambda: RESET_POINTS[point] in events, 20_000, RESET_POINTS[point])
+    await ClockCycles(dut.clk, 3)
+
+    # Hold the core in reset and sample the DFI outputs
+    problems = []
+    env.log.info("core reset after %s, cycle %d", RESET_POINTS[point], env.cycle)
+    dut.rst_n.value = 0
+    env.in_reset = True
+    for _ in range(8):
+        await ClockCycles(dut.clk, 1)
+        problems += [f"cycle {env.cycle}: {name} out of its reset state" for name in dfi_out_of_reset_state(dut)]
+    dut.rst_n.value = 1
+    env.in_reset = False
+    await ClockCycles(dut.clk, 16)
+
+    await env.bring_up(bounds=bound_table(params))
+    if env.checker.stats["init_sequences"] != 1:
+        problems.append(f"{env.checker.stats['init_sequences']} initializations completed, expected the second only")
+    refs = env.checker.refs_done
+    await run_traffic(env, range(8), 10, seed=861, limit_cycles=10_000)
+    await wait_until(env, lambda: env.checker.refs_done > refs, params.tREFI // 4 + 200, "a refresh")
+    await finish(env, problems)
