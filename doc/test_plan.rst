@@ -414,8 +414,8 @@ DFI timing, initialization and refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The DFI timing checker judges every top-level test from the commands and
-pin edges on DFI alone. The rules below were added to it after a review of
-the checker against the interface specification. Each one has a case in
+pin edges on DFI alone. The rules below were added to it when the checker
+was compared with the interface specification. Each one has a case in
 ``dv/env/tests/test_dfi_checker.py`` that feeds a hand-made command stream
 which breaks it by one clock or one cycle and requires the checker to
 report it, next to a stream at the limit that must pass.
@@ -494,10 +494,10 @@ report it, next to a stream at the limit that must pass.
 The PHY model reports ``dfi_odt`` high on any phase as an error, and it
 passes the falling edges of ``dfi_reset_n``, ``dfi_cke``,
 ``dfi_init_start`` and ``dfi_train_start`` and the assertion of ``rst_n``
-to the checker (``test_phy_model.test_pin_events_and_odt``). The phase placement and the
-requestor spacing are rules of the arbiter and the generators, so the
-hand-made timing streams of the unit tests turn them off with
-``check_arbitration=False``. Every testbench that drives the checker from
+to the checker (``test_phy_model.test_pin_events_and_odt``). The phase
+placement and the requestor spacing are rules of the arbiter and the
+generators, so the hand-made timing streams of the unit tests turn them
+off with ``check_arbitration=False``. Every testbench that drives the checker from
 the design or from the reference model keeps them on.
 
 The top-level tests in ``dv/tests/test_spec_dfi.py`` drive the design into
@@ -511,8 +511,8 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
    * - Test
      - What it drives and asserts
    * - ``test_open_row_commands`` (short, jedec)
-     - Batches of up to four reads or four writes on every port, a third
-       of them to another row, through refreshes. A generator model takes
+     - Batches of up to four reads or four writes on every port, about a
+       third of them to another row, through refreshes. A generator model takes
        each port's lines in AR and AW order and requires every ACT, PRE, RD
        and WR to belong to the port's oldest open access, with the bank,
        row and column of its address, an ACT only to an idle bank and a PRE
@@ -538,7 +538,7 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
        ``MR[6]`` with training off (MR6 replayed), and a PREA alone after
        a ``PART`` write
    * - ``test_reconfiguration_near_refresh``
-     - Thirteen MRS replays whose drain release is swept from 24 cycles
+     - Twelve MRS replays whose drain release is swept from 24 cycles
        before a due cycle to 9 after it, so that the refresh waits for the
        replay and the replay for the refresh
    * - ``test_init_without_training``

@@ -77,6 +77,7 @@ class DfiChecker:
             "hold_rdwr_max": 0,
             "queued_refreshes": 0,
             "refreshes_after_reconfig": 0,
+            "reconfig_wait_extra": None,
             "init_sequences": 0,
             "reconfig_sequences": 0,
             "late_phase_checks": 0,
@@ -710,7 +711,8 @@ class DfiChecker:
         # After a reconfiguration the specification fixes only that the refresh waits for its end.
         if overlap:
             self.stats["refreshes_after_reconfig"] += 1
-            self.stats["reconfig_wait_extra"] = max(self.stats.get("reconfig_wait_extra", 0), (clock - expected) // 4)
+            extra = (clock - expected) // 4
+            self.stats["reconfig_wait_extra"] = max(self.stats["reconfig_wait_extra"] or 0, extra)
             if clock < expected:
                 self._error(clock, f"refresh {k} PREA at clock {clock}, before {expected} ({why}, the end of a reconfiguration)")
         elif clock != expected:
