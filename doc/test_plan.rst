@@ -356,15 +356,16 @@ Data, monitor, refresh and resets
      - ``c_ref``, ``c_prea_after_drain``, ``c_act_at_trfc``
      - DFI timing checker, reference model
    * - A second refresh due while one is pending (Refresh)
-     - ``test_refresh.test_refresh_queued_due``; no top-level test yet
+     - ``test_refresh.test_refresh_queued_due``,
+       ``test_spec_dfi.test_refresh_due_while_pending``
      - none
-     - The refresh tests' expected sequence
+     - The refresh tests' expected sequence, DFI timing checker
    * - ``REF_MAX`` and ``REF_LATE`` (Refresh)
      - ``test_lat_mon.monitor_random``, ``test_apb.test_interrupt``,
        ``test_corner.test_refresh_due_with_closed_write_waiting``
-       (``REF_MAX``); no top-level test of ``REF_LATE`` yet
+       (``REF_MAX``), ``test_spec_dfi.test_ref_limit_and_late``
      - none
-     - Data path bench, register model
+     - Data path bench, register model, DFI timing checker
    * - MRS replay and partition change on drain release (Reconfiguration,
        review case R7)
      - ``test_faults.test_cl_change_while_drained`` (2 sets),
@@ -1067,9 +1068,9 @@ Weaknesses found while the cover points were brought up:
   same requestor is not followed. ``c_core_reset_busy`` counts AXI bursts
   outstanding, not DRAM commands in flight.
 
-Not covered at the top level: ``ERR.REF_LATE``, a second refresh falling
-due while one is pending, and initialization with ``CTRL.TRAIN_EN`` clear.
-The unit tests named in the feature map cover them. The power-up test at
+``ERR.REF_LATE``, a second refresh falling due while one is pending, and
+initialization with ``CTRL.TRAIN_EN`` clear are tested at the top level by
+``test_spec_dfi`` (see DFI timing, initialization and refresh). The power-up test at
 the reset values (``test_reset_values``) runs outside CI, and
 ``make coverage`` does not run it. Coverage from a failing test would
 still count, and ``make test`` reports the failure.
