@@ -174,9 +174,8 @@ D   Cross the core reset into pclk from a flop of its own instead of the core
 
 D is today's RTL. It differs from C only by one flop in
 ``bfy_apb_bridge``, which takes the core reset into ``pclk`` from a flop of
-its own, so the figures of every other unit on C hold for D, and the full
-design was synthesized on C. ``bfy_regs`` and ``bfy_rdata_path`` are the
-same in A, B, C and D.
+its own, so the figures of every other unit on C hold for D.
+``bfy_regs`` and ``bfy_rdata_path`` are the same in A, B, C and D.
 
 Synthesis
 ~~~~~~~~~
@@ -185,7 +184,7 @@ Synthesis
 Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
-``bfy_dmc_top``              C   569,648 79,246  732.3    35.9    1,349.2  28.3
+``bfy_dmc_top``              D   570,667 79,368  851.5    35.9    1,404.4  28.3
 ``bfy_sched`` (8 requestors) C   44,482  5,377   651.2    64.5    1,307.8  35.3
 ``bfy_axi_port``             C   60,488  8,504   443.1    75.4    496.2    35.9
 ``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
@@ -208,20 +207,21 @@ to ``regs_port_open`` and ``regs_port_open`` to ``s_axi_arready``). On A,
 before the staging was removed, one port had 58,209 cells (8,301 um2), and
 on B the scheduler had 44,628 cells and +613.4 ps of WC setup slack.
 
-The full design meets 2,727 ps at both corners after synthesis. Its worst
-WC setup path runs from the AXI input ``axi1_awsize`` through the burst
-arithmetic of the port's write front end to ``u_wr_front.burst_q``, so it
-depends on the 30% input budget. Every path that crosses a unit
+The full design meets 2,727 ps at both corners after synthesis on D. Its
+worst WC setup path runs from the AXI input ``axi3_arsize`` through the
+burst arithmetic of the port's read front end to ``u_rd_front.burst_q``, so
+it depends on the 30% input budget. Every path that crosses a unit
 feed-through is timed end to end in the full design and therefore has at
-least 732.3 ps of slack at WC. The first timing of ``make synth`` failed
-with -45,207.0 ps on two endpoints. The crossing bound from ``clk`` to
-``pclk`` was timed as a recovery check at the reset pin of the ``pclk``
-reset synchronizer, through the core reset net, which before placement is
-one unbuffered inverter driving 9,264 pins. ``syn/timing.tcl`` now leaves
-recovery and removal checks out of the synthesis timing, as it already
-meant to, and the figures above come from its timing step run again on the
-same ``make synth`` netlist. Yosys took 2,654 s, of which ABC took 2,247 s
-(1,561 s of processor time) to map 379,455 gates.
+least 851.5 ps of slack at WC. Yosys took 4,655 s of wall time for 1,916 s
+of processor time on a shared machine, with a peak of 2.0 GB.
+
+On C, the first timing of ``make synth`` failed with -45,207.0 ps on two
+endpoints. The crossing bound from ``clk`` to ``pclk`` was timed as a
+recovery check at the reset pin of the ``pclk`` reset synchronizer, through
+the core reset net, which before placement is one unbuffered inverter
+driving 9,264 pins. ``syn/timing.tcl`` now leaves recovery and removal
+checks out of the synthesis timing, as it already meant to. The run on D
+went through ``make synth`` end to end with that script.
 
 The synthesis of ``bfy_axi_port`` on A finished in 608 s, of which 556 s
 were spent in the ABC technology mapping (99 s of processor time on a
@@ -325,8 +325,6 @@ Not done
   ``bfy_apb_bridge``, ``bfy_wdata_path`` and ``bfy_lat_mon`` are routed and
   pass. The ``bfy_sched`` layout was ended in detailed routing by the
   out-of-memory killer, and ``bfy_axi_port`` has not been laid out.
-* ``make synth`` of the full design has not been run on D, which adds one
-  flop to the bridge.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 
