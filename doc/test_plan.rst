@@ -607,8 +607,8 @@ took 152 s of wall time on 2 CPUs while layout runs loaded the machine
      - 8,381
      - pass
    * - ``test_spec_axi.test_wlast_ignored``
-     - 5,316
-     - fail, known issue
+     - 6,871
+     - pass
    * - ``test_spec_axi.test_ready_low_during_reconfiguration``
      - 7,593
      - pass
@@ -640,12 +640,13 @@ These rules of the area are still not tested at the top level:
   the APB write inside the core.
 * The read-return lines taken lowest free index first, which no port
   shows.
-* A port whose WLAST differs from the burst length. The checker module
-  ``bfy_axi_port_sva`` stops the simulation at the first such W beat
-  (``a_wlast_position``), while the specification says that WLAST is not
-  used, so ``test_spec_axi.test_wlast_ignored`` fails and is listed in
-  ``dv/known_issues.txt`` until the checker or the specification is
-  changed.
+
+When a master's WLAST differs from the burst length, the port follows the
+burst length, as the specification says, and the checker module
+``bfy_axi_port_sva`` counts the burst end the same way. Its
+``a_wlast_position`` reports such a beat as a warning of the master's fault
+and lets the run go on, so ``test_spec_axi.test_wlast_ignored`` checks the
+port's answers and data for these bursts.
 
 DFI timing, initialization and refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,6 +103,10 @@ module bfy_axi_port_sva
   logic [AXI_LEN_W-1:0] w_beat_q;
   logic [COUNT_W-1:0] unread_q;
   logic [COUNT_W-1:0] unsent_q;
+  logic w_last_beat;
+
+  // burst end by length, as the port counts it
+  assign w_last_beat = w_beat_q == aw_len_q[w_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,8 +141,8 @@ module bfy_axi_port_sva
         end
       end
       if (w_take) begin
-        w_beat_q <= s_axi_wlast ? '0 : w_beat_q + 1'b1;
-        if (s_axi_wlast) begin
+        w_beat_q <= w_last_beat ? '0 : w_beat_q + 1'b1;
+        if (w_last_beat) begin
           w_head_q <= w_head_q + 1'b1;
         end
       end
@@ -147,8 +151,8 @@ module bfy_axi_port_sva
       end
       rd_count_q <= rd_count_q + COUNT_W'(ar_take) - COUNT_W'(r_take && s_axi_rlast);
       wr_count_q <= wr_count_q + COUNT_W'(aw_take) - COUNT_W'(b_take);
-      w_pending_q <= w_pending_q + COUNT_W'(aw_take) - COUNT_W'(w_take && s_axi_wlast);
-      b_pending_q <= b_pending_q + COUNT_W'(w_take && s_axi_wlast) - COUNT_W'(b_take);
+      w_pending_q <= w_pending_q + COUNT_W'(aw_take) - COUNT_W'(w_take && w_last_beat);
+      b_pending_q <= b_pending_q + COUNT_W'(w_take && w_last_beat) - COUNT_W'(b_take);
       unread_q <= unread_q + COUNT_W'(write_handoff) - COUNT_W'(wdp_port_line_read);
       unsent_q <= unsent_q + COUNT_W'(wdp_port_line_read) - COUNT_W'(wdp_port_wr_done);
     end
@@ -178,10 +182,12 @@ module bfy_axi_port_sva
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
 
-  // master marks the last W beat where AWLEN puts it
+  // The port ends a write burst by its length and ignores WLAST, so a
+  // misplaced WLAST is reported as the master's fault without ending the run.
   a_wlast_position :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      w_take |-> s_axi_wlast == (w_beat_q == aw_len_q[w_head_q]));
+      w_take |-> s_axi_wlast == w_last_beat)
+  else $warning("AXI master: WLAST does not mark the last beat of its burst");
 
   // port holds VALID and payload until READY
   a_r_hold :
