@@ -265,9 +265,17 @@ Its first two
 attempts stopped in pin placement, because the unit has 5,440 ports and the
 die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
 so its core utilization is now 8%. ``bfy_lat_mon`` on D passes ``make pnr``
-as well, with 2,637 timing repair buffers after routing. ``bfy_axi_port``
-has not been laid out. A layout of ``bfy_sched`` on B was stopped in global placement when C
-changed the scheduler.
+as well, with 2,637 timing repair buffers after routing. A layout of
+``bfy_sched`` on B was stopped in global placement when C changed the
+scheduler.
+
+A layout of ``bfy_axi_port`` on D went through global routing with +75.5 ps
+of WC setup slack, a minimum clock period of 2,403.9 ps, no hold violation
+left after the repair, and 73,115 cells in 9,799 um2 at 52% utilization
+(``5_global_route.rpt``). It was ended at the start of detailed routing,
+because the flow needs about 18 GB there and the scheduler's detailed
+routing held 16 GB of the machine's 23 GB at the time, so the port has no
+routed figure.
 
 A layout of ``bfy_sched`` on D reached detailed routing. After global
 routing it had +14.2 ps of WC setup slack, on the path from the input
@@ -324,7 +332,8 @@ Not done
 * ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs``,
   ``bfy_apb_bridge``, ``bfy_wdata_path`` and ``bfy_lat_mon`` are routed and
   pass. The ``bfy_sched`` layout was ended in detailed routing by the
-  out-of-memory killer, and ``bfy_axi_port`` has not been laid out.
+  out-of-memory killer, and the ``bfy_axi_port`` layout was ended at the
+  start of detailed routing for lack of memory.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 
