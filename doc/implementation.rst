@@ -241,15 +241,16 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
 ``bfy_wdata_path``  D   yes    0   44.3     68.7    606.2    26.6    24,178 2,332
-``bfy_sched``       D   no
+``bfy_sched``       D   yes    0   -4.9     81.5    1,016.8  36.9    54,164 6,047
 ``bfy_lat_mon``     D   yes    0   832.9    84.2    1,402.0  38.1    30,453 3,800
-``bfy_axi_port``    -   no
+``bfy_axi_port``    D   no
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
 Cells and area in this table are the instances of the routed unit, with
-buffers, clock tree, hold buffers and tap cells and without fill. The units
-marked yes pass ``make pnr``: every net is routed, the router reports no
-DRC violation, and no slack is negative at either corner.
+buffers, clock tree, hold buffers and tap cells and without fill. Every
+routed unit except ``bfy_sched`` passes ``make pnr``: every net is routed,
+the router reports no DRC violation, and no slack is negative at either
+corner.
 ``bfy_rdata_path`` carries the 3,184 hold buffers described under Input
 hold, ``bfy_regs`` needed 74 and ``bfy_apb_bridge`` 88. The worst WC hold
 slack of ``bfy_apb_bridge`` (0.8 ps) is a removal check from ``rst_n``,
@@ -277,14 +278,26 @@ because the flow needs about 18 GB there and the scheduler's detailed
 routing held 16 GB of the machine's 23 GB at the time, so the port has no
 routed figure.
 
-A layout of ``bfy_sched`` on D reached detailed routing. After global
-routing it had +14.2 ps of WC setup slack, on the path from the input
-``regs_sched_init_start`` (under its 30% input budget) into the rank timers,
-+326.0 ps from register to register, a minimum clock period of 2,712.9 ps
-and no hold violation (``5_global_route.rpt``). Its detailed routing was
-ended by the machine's out-of-memory killer at 60% of the first iteration
-(12.6 GB, 10,011 violations still open), while two other layouts ran beside
-it, so it has no routed figure.
+A layout of ``bfy_sched`` on D is routed with no router DRC violation, but
+it misses the WC setup check by 4.9 ps on two endpoints, so it does not pass
+``make pnr``. Both failing paths start at the input ``regs_sched_init_start``,
+which arrives at its 30% input budget (818.1 ps), passes 12 hold buffers
+(about 330 ps), and then runs through about 25 cells of the rank timer's
+arbitration flags (``u_rank_timer.rank_arb_rd_ok``). The clock tree step found
+3,061 hold endpoints and inserted 6,588 hold buffers, because the capturing
+flops sit about 222 ps down the propagated tree while the minimum input delay
+is 50 ps from the ideal clock. After global routing the same path had +14.2 ps.
+Register to register the unit has about +300 ps, and its minimum clock period
+is 2,731.9 ps (``6_finish.rpt``). Its detailed routing took 2 hours 10 minutes
+with a peak of 17.4 GB on the shared machine, and the first layout on D, run
+beside two other layouts, was ended there by the out-of-memory killer.
+
+The path does not exist in the full design, where ``regs_sched_init_start``
+leaves a flop of ``bfy_regs`` and has the whole cycle. The fix at the unit
+boundary is a flop on ``regs_sched_init_start`` inside ``bfy_sched``, which
+delays the start of the initialization by one cycle. It is not made yet,
+because it moves the scheduler's mutant and proof lines and needs the
+scheduler's layout again.
 
 Feed-throughs
 ~~~~~~~~~~~~~
@@ -331,9 +344,9 @@ Not done
 
 * ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs``,
   ``bfy_apb_bridge``, ``bfy_wdata_path`` and ``bfy_lat_mon`` are routed and
-  pass. The ``bfy_sched`` layout was ended in detailed routing by the
-  out-of-memory killer, and the ``bfy_axi_port`` layout was ended at the
-  start of detailed routing for lack of memory.
+  pass. ``bfy_sched`` is routed but misses WC setup by 4.9 ps on an input
+  path, and the ``bfy_axi_port`` layout was ended at the start of detailed
+  routing for lack of memory.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 
