@@ -11,6 +11,7 @@ from env.address import map_line, owned_banks, owner_of
 from env.top_env import Env
 from model.bound_calc import bounds as calculator_bounds
 from tb_common import SEED, CommandLog, TrafficPort, bound_table, line_addr, pattern, run_traffic, setup, wait_until
+from test_reset import dfi_not_reset
 
 ROW_COMMANDS = ("ACT", "PRE")
 COLUMN_COMMANDS = ("RD", "WR")
@@ -590,19 +591,6 @@ async def test_wrdata_zero_without_data(dut, set_name):
     await final_checks(env, problems)
 
 
-def dfi_reset_state(dut):
-    wrong = []
-    if int(dut.dfi_reset_n.value) != 0:
-        wrong.append("dfi_reset_n")
-    if int(dut.dfi_cke.value) != 0:
-        wrong.append("dfi_cke")
-    if int(dut.dfi_cs_n.value) != 0xF:
-        wrong.append("dfi_cs_n")
-    if int(dut.dfi_wrdata_en.value) or int(dut.dfi_rddata_en.value):
-        wrong.append("data enables")
-    return wrong
-
-
 # Point of the pending refresh at which the core reset is asserted
 RESET_POINTS = {
     "ddr4_2933_jedec": "drain",
@@ -647,7 +635,7 @@ async def test_core_reset_refresh_pending(dut, set_name):
     dut.rst_n.value = 0
     await FallingEdge(dut.clk)
     for _ in range(16):
-        problems += [f"cycle {env.cycle}: {name} out of its reset state" for name in dfi_reset_state(dut)]
+        problems += [f"cycle {env.cycle}: {name} out of its reset state" for name in dfi_not_reset(dut)]
         await FallingEdge(dut.clk)
     for sb in env.sb:
         sb.reset()

@@ -12,6 +12,7 @@ from env.address import burst_lines, map_line, owned_banks, owner_of, unmap
 from env.top_env import Env
 from model.bound_calc import BoundCalculator
 from tb_common import LINE, SEED, CommandLog, bound_table, pattern, run_traffic, setup, wait_until
+from test_reset import dfi_not_reset
 
 ROWS = 48
 
@@ -493,19 +494,6 @@ async def test_reconfiguration_near_refresh(dut):
     await finish(env, problems)
 
 
-def dfi_out_of_reset_state(dut):
-    wrong = []
-    if int(dut.dfi_reset_n.value) != 0:
-        wrong.append("dfi_reset_n")
-    if int(dut.dfi_cke.value) != 0:
-        wrong.append("dfi_cke")
-    if int(dut.dfi_cs_n.value) != 0xF:
-        wrong.append("dfi_cs_n")
-    if int(dut.dfi_wrdata_en.value) or int(dut.dfi_rddata_en.value):
-        wrong.append("data enables")
-    return wrong
-
-
 # Pin event of the first initialization after which the core reset is asserted
 RESET_POINTS = {"handshake": "init_start", "dram_reset": "init_complete", "mrs": "cke_rise", "training": "train_start"}
 
@@ -531,7 +519,7 @@ async def test_core_reset_during_initialization(dut, point):
     env.in_reset = True
     for _ in range(8):
         await ClockCycles(dut.clk, 1)
-        problems += [f"cycle {env.cycle}: {name} out of its reset state" for name in dfi_out_of_reset_state(dut)]
+        problems += [f"cycle {env.cycle}: {name} out of its reset state" for name in dfi_not_reset(dut)]
     dut.rst_n.value = 1
     env.in_reset = False
     await ClockCycles(dut.clk, 16)
