@@ -293,11 +293,19 @@ with a peak of 17.4 GB on the shared machine, and the first layout on D, run
 beside two other layouts, was ended there by the out-of-memory killer.
 
 The path does not exist in the full design, where ``regs_sched_init_start``
-leaves a flop of ``bfy_regs`` and has the whole cycle. The fix at the unit
-boundary is a flop on ``regs_sched_init_start`` inside ``bfy_sched``, which
-delays the start of the initialization by one cycle. It is not made yet,
-because it moves the scheduler's mutant and proof lines and needs the
-scheduler's layout again.
+leaves a flop of ``bfy_regs`` and has the whole cycle. Inside the unit it is
+also a false path. The pulse clears the open state of every bank timer, which
+reaches the generators' refresh busy flags and gates the refresh PREA that a
+queued refresh places from its tRFC wait, and from there the arbiter's
+placement and the rank timer. In that state a REF has closed every bank, so
+the busy flags are low whatever the pulse does. A flop on the input would
+delay the start of the initialization by one cycle and would open the AXI
+ports for one cycle when software starts a new initialization without a
+drain, so it is not the fix. The fix that keeps every cycle gives the
+generators the bank timers' open state from before the initialization
+clear. It is not made yet, because it moves mutant rows of ``bfy_cmd_gen``
+and ``bfy_bank_timer``, needs the equivalence proof of row 25 again, and
+needs the scheduler's layout again.
 
 Feed-throughs
 ~~~~~~~~~~~~~
