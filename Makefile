@@ -85,9 +85,10 @@ synth:
 pnr:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr
 
-# Netlist from make synth: Icarus reset check and the smoke test on Verilator, outside CI
+# Netlist from make synth: Icarus reset check and the top-level smoke test, outside CI
+NETLIST_SYN_DIR ?= $(BUILD)/syn
 netlist:
-	$(PYTHON) scripts/netlist_check.py --syn-dir $(abspath $(BUILD))/syn --build-dir $(abspath $(BUILD))/netlist
+	$(PYTHON) scripts/netlist_check.py --syn-dir $(abspath $(NETLIST_SYN_DIR)) --build-dir $(abspath $(BUILD))/netlist
 
 # Line, branch and cover point coverage over the unit and top-level tests
 coverage:

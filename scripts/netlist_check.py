@@ -5,21 +5,28 @@ import argparse
 import glob
 import os
 import re
+import shutil
+import signal
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DV_DIR = os.path.join(ROOT, "dv")
+TESTS_DIR = os.path.join(DV_DIR, "tests")
 TOP = "bfy_dmc_top"
+SHELL = "bfy_dmc_netlist"
 RESULTS = os.path.join(TOP, "results", "asap7", TOP, "base")
 NETLIST_NAMES = ("1_synth.v", "1_2_yosys.v")
 SMOKE_MODULE = "test_smoke"
+SMOKE_TEST = "test_bringup_two_ports"
 CLK_HALF_PS = 1364
 PCLK_HALF_PS = 5000
 RESET_CYCLES = 8
-XCHECK_TIMEOUT_S = 4 * 3600
-SMOKE_TIMEOUT_S = 8 * 3600
+STEP_TIMEOUT_S = 4 * 3600
+PROGRESS_CYCLES = 500
+PROGRESS_S = 600
 
 # Control outputs and their value from reset until software starts the initialization
 AXI_CONTROLS = ("awready", "wready", "bvalid", "arready", "rvalid")
@@ -168,23 +175,45 @@ def xcheck_bench(ports, after_cycles):
     return "\n".join(lines) + "\n"
 
 
-def run_logged(command, log_path, timeout, cwd=ROOT):
+def last_line(log_path, prefix):
+    with open(log_path, "rb") as handle:
+        handle.seek(0, os.SEEK_END)
+        handle.seek(max(0, handle.tell() - 65536))
+        lines = handle.read().decode("utf-8", errors="replace").splitlines()
+    found = [line.strip() for line in lines if line.startswith(prefix)]
+    return found[-1] if found else None
+
+
+def run_logged(command, log_path, timeout, cwd=ROOT, progress=None):
     """Run a command with its output in a log; returns (exit code or None on time-out, seconds)"""
     start = time.time()
+    next_report = start + PROGRESS_S
     with open(log_path, "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, check=False)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        while True:
+            try:
+                code = process.wait(timeout=5)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            now = time.time()
+
+            # End the whole process group, because vvp runs as a grandchild of a cocotb runner.
+            if now - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+                break
+
+            # Repeat the simulator's latest progress line
+            if progress and now >= next_report:
+                next_report += PROGRESS_S
+                say(f"running for {(now - start) / 60:.0f} min, {last_line(log_path, progress) or 'no progress line yet'}")
     return code, time.time() - start
 
 
-def xcheck(netlist, models, build_dir, after_cycles):
+def xcheck(netlist, models, ports, build_dir, after_cycles):
     say("Icarus: reset from unknown values, control outputs checked every cycle")
-    ports = top_ports(netlist)
-    if not ports:
-        return False, f"no ports of {TOP} found in the netlist"
     try:
         bench = xcheck_bench(ports, after_cycles)
     except ValueError as error:
@@ -196,13 +225,13 @@ def xcheck(netlist, models, build_dir, after_cycles):
     image = os.path.join(build_dir, "netlist_xcheck.vvp")
     compile_log = os.path.join(build_dir, "xcheck_compile.log")
     code, compile_s = run_logged(["iverilog", "-g2012", "-o", image, "-s", "netlist_xcheck_tb", bench_path, netlist] + models,
-                                 compile_log, XCHECK_TIMEOUT_S)
+                                 compile_log, STEP_TIMEOUT_S)
     say(f"Icarus compile took {compile_s:.0f} s, log {os.path.relpath(compile_log, ROOT)}")
     if code != 0:
         return False, "Icarus compile " + ("timed out" if code is None else f"failed with exit code {code}")
 
     run_log = os.path.join(build_dir, "xcheck_run.log")
-    code, run_s = run_logged(["vvp", "-n", image], run_log, XCHECK_TIMEOUT_S)
+    code, run_s = run_logged(["vvp", "-n", image], run_log, STEP_TIMEOUT_S)
     say(f"Icarus run took {run_s:.0f} s, log {os.path.relpath(run_log, ROOT)}")
     with open(run_log, encoding="utf-8", errors="replace") as handle:
         results = [line.strip() for line in handle if line.startswith("xcheck:")]
@@ -216,35 +245,70 @@ def xcheck(netlist, models, build_dir, after_cycles):
     return final[0].startswith("xcheck: PASS"), final[0]
 
 
-def build_smoke(sources, build_dir):
-    """Child process: Verilator build of the netlist for the cocotb testbench"""
-    from cocotb_tools import runner as cocotb_runner
+def shell_module(ports):
+    """Icarus top around the netlist, with the netlist's ports and a progress line every few hundred cycles"""
 
-    # Limit the build to two compile jobs, because the machine is shared.
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    runner = cocotb_runner.get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=TOP,
-        build_dir=build_dir,
-        build_args=["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
-                    "--x-assign", "unique", "--x-initial", "unique"],
-        timescale=("1ps", "1ps"),
-        always=True,
-        log_file=os.path.join(build_dir, "build.log"),
+    # The bus helpers of the testbench list every object of the top module by name, and on the flat netlist
+    # that list holds every net, so the test is given this shell with nothing but the ports.
+    lines = ["// Generated by scripts/netlist_check.py", "`timescale 1ps/1ps",
+             f"module {SHELL} (" + ", ".join(name for _, _, name in ports) + ");"]
+    for direction, width, name in ports:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        lines.append(f"  {direction} wire {vector}{name};")
+    lines.append(f"  {TOP} netlist (")
+    lines.append(",\n".join(f"    .{name}({name})" for _, _, name in ports))
+    lines += [
+        "  );",
+        "",
+        "  integer cycle = 0;",
+        "  always @(posedge clk) begin",
+        "    cycle = cycle + 1;",
+        f"    if (cycle % {PROGRESS_CYCLES} == 0) $display(\"netlist: clk cycle %0d at %0t ps\", cycle, $time);",
+        "  end",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def simulate(sim_dir, test_dir):
+    """Child process: the cocotb test on the compiled netlist"""
+    from cocotb_tools.runner import get_runner
+
+    # The runner passes its own sys.path to the simulator as PYTHONPATH.
+    sys.path[:0] = [DV_DIR, TESTS_DIR]
+    from run_tests import SEED
+
+    runner = get_runner("icarus")
+    runner.test(
+        test_module=SMOKE_MODULE,
+        hdl_toplevel=SHELL,
+        hdl_toplevel_lang="verilog",
+        build_dir=sim_dir,
+        test_dir=test_dir,
+        results_xml=os.path.join(test_dir, "results.xml"),
+        seed=SEED,
+        test_filter=rf"\.{SMOKE_TEST}$",
     )
 
 
-def smoke(netlist, models, build_dir):
-    say(f"Verilator: {SMOKE_MODULE} on the netlist with the cell models")
-    sim_dir = os.path.join(build_dir, "top")
+def smoke(netlist, models, ports, build_dir):
+    say(f"Icarus: {SMOKE_MODULE}.{SMOKE_TEST} on the netlist with the cell models")
+    sim_dir = os.path.join(build_dir, "smoke")
     os.makedirs(sim_dir, exist_ok=True)
-    build_log = os.path.join(build_dir, "smoke_build.log")
-    command = [sys.executable, os.path.abspath(__file__), "--build-smoke", sim_dir, "--netlist", netlist]
-    code, seconds = run_logged(command, build_log, SMOKE_TIMEOUT_S)
-    say(f"Verilator build took {seconds:.0f} s, log {os.path.relpath(build_log, ROOT)}")
+    shell_path = os.path.join(sim_dir, SHELL + ".sv")
+    with open(shell_path, "w", encoding="utf-8") as handle:
+        handle.write(shell_module(ports))
+
+    # Compile to the image name that cocotb's Icarus runner starts
+    image = os.path.join(sim_dir, "sim.vvp")
+    if os.path.exists(image):
+        os.remove(image)
+    compile_log = os.path.join(build_dir, "smoke_compile.log")
+    code, seconds = run_logged(["iverilog", "-g2012", "-o", image, "-s", SHELL, shell_path, netlist] + models,
+                               compile_log, STEP_TIMEOUT_S)
+    say(f"Icarus compile took {seconds:.0f} s, log {os.path.relpath(compile_log, ROOT)}")
     if code != 0:
-        return False, "Verilator build " + ("timed out" if code is None else f"failed with exit code {code}")
+        return False, "Icarus compile " + ("timed out" if code is None else f"failed with exit code {code}")
 
     test_dir = os.path.join(build_dir, "run_" + SMOKE_MODULE)
     os.makedirs(test_dir, exist_ok=True)
@@ -252,26 +316,22 @@ def smoke(netlist, models, build_dir):
     if os.path.exists(results):
         os.remove(results)
     run_log = os.path.join(build_dir, "smoke_run.log")
-    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--simulate", SMOKE_MODULE,
-               "--build-dir", sim_dir, "--toplevel", TOP, "--test-dir", test_dir]
-    code, seconds = run_logged(command, run_log, SMOKE_TIMEOUT_S)
-    say(f"Verilator run took {seconds:.0f} s, log {os.path.relpath(run_log, ROOT)}")
+    command = [sys.executable, os.path.abspath(__file__), "--simulate", sim_dir, "--test-dir", test_dir]
+    code, seconds = run_logged(command, run_log, STEP_TIMEOUT_S, progress="netlist: clk cycle")
+    say(f"Icarus run took {seconds:.0f} s, log {os.path.relpath(run_log, ROOT)}")
     if code is None:
-        return False, "Verilator run timed out"
+        return False, "Icarus run timed out"
     if not os.path.exists(results):
         return False, f"no results from {SMOKE_MODULE} (exit code {code})"
     cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     failed = [case.get("name") for case in cases
               if any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))]
-    if not cases or failed:
-        return False, f"{SMOKE_MODULE}: {len(cases)} tests, failed or skipped: {', '.join(failed) or 'none ran'}"
-    spans = []
-    for case in cases:
-        properties = {item.get("name"): item.get("value") for item in case.iter("property")}
-        sim_ns = float(properties.get("sim_time_duration") or case.get("sim_time_ns") or 0)
-        spans.append(f"{case.get('name')} {sim_ns * 1000 / (2 * CLK_HALF_PS):.0f} cycles")
-    cycles = ", ".join(spans)
-    return True, f"{SMOKE_MODULE} passed ({cycles})"
+    if [case.get("name") for case in cases] != [SMOKE_TEST] or failed:
+        names = ", ".join(case.get("name") for case in cases) or "none"
+        return False, f"{SMOKE_MODULE}: tests run {names}, failed or skipped {', '.join(failed) or 'none'}"
+    properties = {item.get("name"): item.get("value") for item in cases[0].iter("property")}
+    sim_ns = float(properties.get("sim_time_duration") or cases[0].get("sim_time_ns") or 0)
+    return True, f"{SMOKE_MODULE}.{SMOKE_TEST} passed in {sim_ns * 1000 / (2 * CLK_HALF_PS):.0f} cycles"
 
 
 def main():
@@ -280,22 +340,21 @@ def main():
     parser.add_argument("--syn-dir", default=os.path.join(ROOT, "build", "syn"), help="BUILD_DIR of syn/run_flow.sh")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "netlist"))
     parser.add_argument("--cycles", type=int, default=200, help="cycles checked after the reset release in Icarus")
-    parser.add_argument("--skip-smoke", action="store_true", help="run only the Icarus check (the target then fails)")
-    parser.add_argument("--build-smoke", default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--skip-smoke", action="store_true", help="run only the known-output check (the target then fails)")
+    parser.add_argument("--simulate", default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--test-dir", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_dir = os.path.abspath(args.build_dir)
     args.syn_dir = os.path.abspath(args.syn_dir)
     if args.netlist:
         args.netlist = os.path.abspath(args.netlist)
 
-    if args.build_smoke:
-        models = cell_models()
-        if models is None or not args.netlist:
-            return 1
-        build_smoke([args.netlist] + models, args.build_smoke)
+    if args.simulate:
+        simulate(args.simulate, args.test_dir)
         return 0
     os.makedirs(args.build_dir, exist_ok=True)
 
+    # Inputs and tools
     netlist = find_netlist(args.netlist, args.syn_dir)
     if netlist is None:
         where = args.netlist or os.path.join(os.path.relpath(args.syn_dir, ROOT), RESULTS)
@@ -305,16 +364,25 @@ def main():
     if models is None:
         say("FAIL: ASAP7 cell models not found under FLOW_HOME")
         return 1
-    say(f"netlist {os.path.relpath(netlist, ROOT)}, {os.path.getsize(netlist) // 1024} KB, {len(models)} cell model files")
+    missing = [tool for tool in ("iverilog", "vvp") if shutil.which(tool) is None]
+    if missing:
+        say(f"FAIL: {' and '.join(missing)} not found")
+        return 1
+    ports = top_ports(netlist)
+    if not ports:
+        say(f"FAIL: no port list of {TOP} found in the netlist")
+        return 1
+    say(f"netlist {os.path.relpath(netlist, ROOT)}, {os.path.getsize(netlist) // 1024} KB, {len(ports)} ports, "
+        f"{len(models)} cell model files")
 
     results = []
-    ok, text = xcheck(netlist, models, args.build_dir, args.cycles)
-    results.append(("Icarus known-output check", ok, text))
+    ok, text = xcheck(netlist, models, ports, args.build_dir, args.cycles)
+    results.append(("known-output check", ok, text))
     if args.skip_smoke:
-        results.append(("Verilator smoke test", False, "not run (--skip-smoke)"))
+        results.append(("top-level test", False, "not run (--skip-smoke)"))
     else:
-        ok, text = smoke(netlist, models, args.build_dir)
-        results.append(("Verilator smoke test", ok, text))
+        ok, text = smoke(netlist, models, ports, args.build_dir)
+        results.append(("top-level test", ok, text))
 
     for name, ok, text in results:
         say(f"{'PASS' if ok else 'FAIL'} {name}: {text}")
