@@ -336,27 +336,31 @@ Netlist check
 ``make netlist`` simulates the netlist that ``make synth`` leaves in
 ``build/syn/bfy_dmc_top/results/asap7/bfy_dmc_top/base`` (``1_2_yosys.v`` in
 the flow version used here, or ``1_synth.v`` where the flow writes that
-name). The cell models are the ASAP7 RVT files and ``empty.v`` of the
-platform folder under ``FLOW_HOME``, read in place. The target runs outside
-CI and prints each step with its run time. It fails when the netlist or the
-cell models are missing, when a check fails, and when a step does not end
-within its limit (4 hours for each Icarus step, 8 hours for each Verilator
-step).
+name). Set ``NETLIST_SYN_DIR`` to take the netlist from the ``syn`` folder of
+another build. The cell models are the ASAP7 RVT files and ``empty.v`` of the
+platform folder under ``FLOW_HOME``, read in place. Both checks run in
+Icarus Verilog 13. The target runs outside CI and prints each step with its
+run time, and during the top-level test it repeats the simulated clk cycle
+every 10 minutes. It fails when the netlist, the cell models, ``iverilog``
+or ``vvp`` are missing, when a check fails or prints no result line, and
+when a step does not end within 4 hours. It also fails after the compile
+when Icarus reports that it leaves the delayed clock and data signals of the
+cell models' timing checks undriven, because no flop then ever loads. Icarus
+12 does this, so you need Icarus 13.
 
-=========================== ================= ==========================================
-Check                       Simulator         Passes when
-=========================== ================= ==========================================
-Reset from unknown values   Icarus Verilog 13 Every flop starts unknown. ``rst_n`` and
-                                              ``presetn`` are asserted for 8 cycles and
-                                              released for 200 more, with every other
-                                              input idle. In each of the 208 cycles the
-                                              51 control outputs are known, and all but
-                                              ``apb_pready`` and ``apb_pslverr`` hold
-                                              their reset values, because no software
-                                              starts the initialization.
-Smoke test                  Verilator 5.052   ``test_smoke.test_bringup_two_ports``
-                                              passes on the netlist.
-=========================== ================= ==========================================
+=========================== ==================================================
+Check                       Passes when
+=========================== ==================================================
+Reset from unknown values   ``rst_n`` and ``presetn`` are asserted for 8
+                            cycles and released for 200 more, with every
+                            other input idle. In each of the 208 cycles the
+                            51 control outputs are known, and all but
+                            ``apb_pready`` and ``apb_pslverr`` hold their
+                            reset values, because no software starts the
+                            initialization.
+Top-level test              ``test_smoke.test_bringup_two_ports`` passes on
+                            the netlist.
+=========================== ==================================================
 
 The 51 control outputs are the ready and valid outputs of the eight AXI
 ports, ``apb_pready``, ``apb_pslverr``, ``irq``, ``dfi_cs_n``,
@@ -364,49 +368,92 @@ ports, ``apb_pready``, ``apb_pslverr``, ``irq``, ``dfi_cs_n``,
 ``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_init_start`` and
 ``dfi_train_start``. ``dfi_act_n`` and the address, bank and bank group of a
 phase must also be known whenever that phase's ``dfi_cs_n`` is low. The
-Icarus testbench is generated from the netlist's port list into
+testbench of this check is generated from the netlist's port list into
 ``build/netlist``.
 
-The smoke test brings the controller up on ``ddr4_2933_jedec``, whose
+The top-level test brings the controller up on ``ddr4_2933_jedec``, whose
 power-up waits are cut to 734 and 1,834 cycles, writes four lines on each of
 ports 0 and 5 and reads them back, then runs 16 random bursts per port with
 half of them writes. The scoreboards, the DFI timing checker and the DRAM
-model judge it, as in ``make test``, where the same test runs on the RTL.
-It is built with ``--x-assign unique`` and ``--x-initial unique`` and run
-with ``+verilator+rand+reset+2``. The checker modules of ``rtl/sva`` are not
-part of a netlist, so they do not run here.
+model judge it with the same stimulus and seed as in ``make test``, where
+the same test runs on the RTL in Verilator. The checker modules of
+``rtl/sva`` are not part of a netlist, so they do not run here.
 
-Both simulations are zero-delay. Verilator ignores the specify blocks of the
-cell models, and Icarus runs without SDF. Icarus also reports that it cannot
-model three ``ifnone`` edge paths of the sequential cells, which are timing
-arcs and do not change the function.
+The test runs on a top module, ``bfy_dmc_netlist``, that the target
+generates into ``build/netlist/smoke``. It instantiates the netlist and
+has the same ports, and besides them only a counter that prints the clk
+cycle every 500 cycles. The bus helpers of the testbench look a signal up by listing every object of the
+top module, which on the flat netlist means every net. With ``bfy_dmc_top``
+itself as the top module, the test was still at time zero after 4 minutes.
+
+Both simulations are zero-delay. Icarus runs without SDF and reports that it
+cannot model three ``ifnone`` edge paths of the sequential cells, which are
+timing arcs and do not change the function.
+
+Unknown values
+~~~~~~~~~~~~~~
+
+Flops without reset start differently in the two simulators that run this
+test.
+
+==================== ======================================== ==============================
+Run                  Flops without reset                      Unknown bit at an output
+==================== ======================================== ==============================
+``make netlist``,    Every flop is a UDP of the cell models   Fails the test. The DRAM model
+Icarus on the        and starts unknown, as does every net.   reads ``dfi_cs_n``, the
+netlist              Nothing is randomized, so a flop stays   enables and the init and reset
+                     unknown until it is loaded, and an       outputs every cycle, and the
+                     unknown value propagates through the     command and write data buses
+                     gates.                                   when they are used, as
+                                                              integers. The AXI masters read
+                                                              ready and valid as booleans,
+                                                              and the monitors read the read
+                                                              data as integers. Each stops
+                                                              the test with an error on an
+                                                              unknown or floating bit.
+``make test``,       Verilator has two values. Built with     Cannot occur.
+Verilator on the RTL ``--x-assign unique`` and
+                     ``--x-initial unique`` and run with
+                     ``+verilator+rand+reset+2``, every flop
+                     without reset starts at a random value.
+==================== ======================================== ==============================
 
 Results
 ~~~~~~~
 
-The netlist was synthesized from the RTL before the write path stopped
-copying lines, so it does not contain that change. Its synthesis took 57
-minutes of wall time (32 minutes of CPU) on the shared machine and wrote
-634,725 cells (87,882 um2) before the run stopped on its timing check.
+The netlists are named by the RTL commits listed under Results, where
+before C means the RTL before the write path stopped copying lines. Both
+come from ``make synth``.
 
-=========================== ============================================ ==================
-Check                       Result                                       Run time
-=========================== ============================================ ==================
-Reset from unknown values   pass: 51 outputs in 208 cycles, 8 in reset   138 s compile,
-                                                                         157 s run
-Smoke test                  not run: the Verilator build was stopped     63 min, stopped
-                            while still converting the netlist (6.6 GB)
-=========================== ============================================ ==================
+======================== ========================= ====================================== =========================
+Netlist                  Check                     Result                                 Run time
+======================== ========================= ====================================== =========================
+D, 570,667 cells         Reset from unknown values pass, 51 outputs known and at their    74 s compile, 96 s run
+                                                   reset values in 208 cycles, 8 of them
+                                                   in reset
+D                        Top-level test            pass in 7,839 cycles                   63 s compile, 1,848 s run
+Before C, 634,725 cells  Reset from unknown values pass, as on D                          87 s compile, 131 s run
+Before C                 Top-level test            pass in 7,839 cycles                   77 s compile, 2,065 s run
+======================== ========================= ====================================== =========================
 
-``make netlist`` therefore failed, after 68 minutes. The Verilator build
-runs with the cocotb flags, which keep every signal public, and it had
-written no C++ when it was stopped, so the smoke test has not yet run on
-any netlist of the full design. It passes on the RTL in ``make test``.
+``make netlist`` passed on the netlist of D in 2,083 s, and on the netlist
+from before C in 2,363 s. In both runs the top-level test ended in the same
+cycle as in ``make test`` on D, with the same closing summary of bursts, DFI
+commands, ``ERR``, ``VIOL`` and every ``MAXLAT``.
 
-So that the first check is known to be able to fail, the generated
-testbench was also run by hand with ``rst_n`` and ``presetn`` held high.
-It reported unknown ready and valid outputs from the first cycle (10,818
-errors in 208 cycles). Before the ASAP7 netlist existed, both checks also
-passed on a Yosys netlist of the RTL without cell mapping. That run tested
-the target's own steps and is no netlist check. Neither run is part of the
-target.
+The Icarus compile of the full netlist needs about 6 GB, and the test then
+runs in about 2 GB. In two earlier runs on the netlist of D, beside a layout
+run, the out-of-memory killer ended both compiles at 5.3 and 5.5 GB, and the
+target failed.
+
+Verilator was tried first for the top-level test. With the build flags of
+cocotb, which make every signal public, the build was still converting the
+netlist from before C after 63 minutes (6.6 GB). A build that made only the
+ports of the shell public had reached 6.0 GB after 5 minutes of conversion
+and was stopped, because the machine had run out of memory beside the layout
+runs. No Verilator build of a netlist has finished.
+
+So that the first check is known to be able to fail, its testbench was also
+run by hand with ``rst_n`` and ``presetn`` held high. It reported unknown
+ready and valid outputs from the first cycle (10,818 errors in 208 cycles).
+This run is not part of the target.

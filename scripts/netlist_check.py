@@ -212,6 +212,29 @@ def run_logged(command, log_path, timeout, cwd=ROOT, progress=None):
     return code, time.time() - start
 
 
+def failure(code):
+    if code is None:
+        return "timed out"
+    if code in (-signal.SIGKILL, 128 + signal.SIGKILL):
+        return f"was killed (exit code {code}), for example by the out-of-memory killer"
+    return f"failed with exit code {code}"
+
+
+def compile_icarus(command, log_path):
+    """Icarus compile; returns the problem, or None when the image can run"""
+    code, seconds = run_logged(command, log_path, STEP_TIMEOUT_S)
+    say(f"Icarus compile took {seconds:.0f} s, log {os.path.relpath(log_path, ROOT)}")
+    if code != 0:
+        return "Icarus compile " + failure(code)
+
+    # Icarus 12 leaves the delayed clock and data of the cell models' timing checks undriven, so no flop ever loads.
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        undriven = sum("will not be driven" in line for line in handle)
+    if undriven:
+        return f"this Icarus leaves {undriven} delayed timing-check signals of the cell models undriven"
+    return None
+
+
 def xcheck(netlist, models, ports, build_dir, after_cycles):
     say("Icarus: reset from unknown values, control outputs checked every cycle")
     try:
@@ -224,11 +247,10 @@ def xcheck(netlist, models, ports, build_dir, after_cycles):
 
     image = os.path.join(build_dir, "netlist_xcheck.vvp")
     compile_log = os.path.join(build_dir, "xcheck_compile.log")
-    code, compile_s = run_logged(["iverilog", "-g2012", "-o", image, "-s", "netlist_xcheck_tb", bench_path, netlist] + models,
-                                 compile_log, STEP_TIMEOUT_S)
-    say(f"Icarus compile took {compile_s:.0f} s, log {os.path.relpath(compile_log, ROOT)}")
-    if code != 0:
-        return False, "Icarus compile " + ("timed out" if code is None else f"failed with exit code {code}")
+    problem = compile_icarus(["iverilog", "-g2012", "-o", image, "-s", "netlist_xcheck_tb", bench_path, netlist] + models,
+                             compile_log)
+    if problem:
+        return False, problem
 
     run_log = os.path.join(build_dir, "xcheck_run.log")
     code, run_s = run_logged(["vvp", "-n", image], run_log, STEP_TIMEOUT_S)
@@ -238,7 +260,7 @@ def xcheck(netlist, models, ports, build_dir, after_cycles):
     for line in results[-10:]:
         print(line, flush=True)
     if code != 0:
-        return False, "Icarus run " + ("timed out" if code is None else f"ended with exit code {code}")
+        return False, "Icarus run " + failure(code)
     final = [line for line in results if line.startswith(("xcheck: PASS", "xcheck: FAIL"))]
     if len(final) != 1:
         return False, "Icarus run printed no result line"
@@ -304,11 +326,9 @@ def smoke(netlist, models, ports, build_dir):
     if os.path.exists(image):
         os.remove(image)
     compile_log = os.path.join(build_dir, "smoke_compile.log")
-    code, seconds = run_logged(["iverilog", "-g2012", "-o", image, "-s", SHELL, shell_path, netlist] + models,
-                               compile_log, STEP_TIMEOUT_S)
-    say(f"Icarus compile took {seconds:.0f} s, log {os.path.relpath(compile_log, ROOT)}")
-    if code != 0:
-        return False, "Icarus compile " + ("timed out" if code is None else f"failed with exit code {code}")
+    problem = compile_icarus(["iverilog", "-g2012", "-o", image, "-s", SHELL, shell_path, netlist] + models, compile_log)
+    if problem:
+        return False, problem
 
     test_dir = os.path.join(build_dir, "run_" + SMOKE_MODULE)
     os.makedirs(test_dir, exist_ok=True)
