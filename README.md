@@ -78,7 +78,7 @@ command fails when any of them does.
 | `make model` | Murphi models (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full design on ASAP7, timed at WC and BC (outside CI) |
 | `make pnr` | OpenROAD flow layout of every unit on ASAP7, one unit at a time (outside CI) |
-| `make netlist` | Icarus from unknown values on the `make synth` netlist, then `test_smoke` on the same netlist in Verilator with the platform's cell models (outside CI) |
+| `make netlist` | Icarus from unknown values on the `make synth` netlist, then `test_smoke` on the same netlist, both in Icarus with the platform's cell models (outside CI) |
 
 When `test` and `coverage` are given in one call, `make test` builds the
 RTL testbenches with coverage into `build/cov`, and `make coverage` only
@@ -139,6 +139,7 @@ are also listed in `dv/known_issues.txt`.
 | RTL branch coverage | 90% | 99.0% (503 of 508 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
 | Scheduler proofs, two requestors and four banks | timing legality and bounded progress proved | 15 of 15 proof tasks pass with no depth limit, progress bound 300 cycles from generator entry, and the 4 simulation runs of the same properties pass | `make formal` |
+| Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass: 51 control outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 570,667 cells) | `make netlist` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 43 s and 30 s | `make model` |
 | Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 26 caught by tests, 4 proved equivalent with eqy (rows 16, 18, 21 and 25), none waived | `make mutants` |
 
@@ -149,5 +150,4 @@ features not yet built, with the reason for each. The open items are the
 layout (`make pnr` has routed six of seven units on today's RTL, five of
 them with no negative slack, while the scheduler misses WC setup by 4.9 ps
 on an input path and `bfy_axi_port` has been laid out only to global
-routing), the netlist check, and the closed-write bound tightness of
-requestors 1 and 5.
+routing), and the closed-write bound tightness of requestors 1 and 5.
