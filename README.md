@@ -114,7 +114,7 @@ preinstalled tools is missing. `python3 dv/run_tests.py --long` also runs
 the initialization with the power-up waits at their reset values, which
 takes about 263,000 cycles and stays outside CI. `make model` needs the
 Debian package `rumur`, and `make synth`, `make pnr` and `make netlist` need
-the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog.
+the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog 13.
 
 The design is laid out unit by unit. The full design is far above 40,000
 cells (one AXI port alone synthesizes to about 60,000), which is past the
