@@ -442,9 +442,9 @@ cycle as in ``make test`` on D, with the same closing summary of bursts, DFI
 commands, ``ERR``, ``VIOL`` and every ``MAXLAT``.
 
 The Icarus compile of the full netlist needs about 6 GB, and the test then
-runs in about 2 GB. In two earlier runs on the netlist of D, beside a layout
-run, the out-of-memory killer ended both compiles at 5.3 and 5.5 GB, and the
-target failed.
+runs in about 2 GB. In an earlier run on the netlist of D, beside a layout
+run, the out-of-memory killer ended both compiles, at 5.3 and 5.5 GB, and
+the target failed.
 
 Verilator was tried first for the top-level test. With the build flags of
 cocotb, which make every signal public, the build was still converting the
@@ -453,7 +453,28 @@ ports of the shell public had reached 6.0 GB after 5 minutes of conversion
 and was stopped, because the machine had run out of memory beside the layout
 runs. No Verilator build of a netlist has finished.
 
-So that the first check is known to be able to fail, its testbench was also
-run by hand with ``rst_n`` and ``presetn`` held high. It reported unknown
-ready and valid outputs from the first cycle (10,818 errors in 208 cycles).
-This run is not part of the target.
+So that both checks are known to be able to fail, they were also run by hand
+on the faults below, each put into a copy of a generated file. None of these
+runs is part of the target.
+
+======================================== ============== ======================================
+Probe                                    Netlist        Result
+======================================== ============== ======================================
+Known-output check with ``rst_n`` and    Before C       fail, unknown ready and valid outputs
+``presetn`` held high                                   from the first cycle (10,818 errors in
+                                                        208 cycles)
+Top-level test with bit 0 of             D              fail at the first falling edge of clk,
+``dfi_cs_n`` unknown in the shell                       because the DRAM model cannot read
+                                                        ``dfi_cs_n`` as an integer
+Top-level test with bit 0 of             D              fail at the first read-back in cycle
+``dfi_wrdata`` inverted in the shell                    5,795 (port 0, line 0x28000 reads back
+                                                        other data)
+Both checks compiled with Icarus 12      D              fail, the compile warns that the
+                                                        delayed timing-check signals are not
+                                                        driven. Before the target checked for
+                                                        that warning, both checks ran. The
+                                                        control outputs were unknown from the
+                                                        first cycle (11,232 errors in 208
+                                                        cycles), and the top-level test failed
+                                                        in its first cycle.
+======================================== ============== ======================================

@@ -231,7 +231,7 @@ def compile_icarus(command, log_path):
     with open(log_path, encoding="utf-8", errors="replace") as handle:
         undriven = sum("will not be driven" in line for line in handle)
     if undriven:
-        return f"this Icarus leaves {undriven} delayed timing-check signals of the cell models undriven"
+        return f"this Icarus leaves the delayed timing-check signals of the cell models undriven ({undriven} warnings)"
     return None
 
 
