@@ -412,13 +412,52 @@ class DfiChecker:
             self.stats["pre_by_req"][owner] += 1
 
     def _check_quiet_periods(self, clock, name):
+        for earliest, what in self._quiet_limits(vars(self), name):
+            self._need(clock, earliest, what)
+
+    def _quiet_limits(self, state, name):
         p = self.params
         if name != "MRS":
-            self._need(clock, self.last_mrs + p.tMOD, f"{name} after MRS + tMOD")
+            limits = [(state["last_mrs"] + p.tMOD, f"{name} after MRS + tMOD")]
         else:
-            self._need(clock, self.last_mrs + p.tMRD, "MRS after MRS + tMRD")
-        self._need(clock, self.last_ref + p.tRFC, f"{name} after REF + tRFC")
-        self._need(clock, self.last_zqcl + p.tZQinit, f"{name} after ZQCL + tZQinit")
+            limits = [(state["last_mrs"] + p.tMRD, "MRS after MRS + tMRD")]
+        limits.append((state["last_ref"] + p.tRFC, f"{name} after REF + tRFC"))
+        limits.append((state["last_zqcl"] + p.tZQinit, f"{name} after ZQCL + tZQinit"))
+        return limits
+
+    def _bank_limits(self, state, name, bank):
+        """Earliest clock and rule of every bank, group and rank timing that an ACT, RD, WR, PRE or PREA to bank waits for"""
+        p = self.params
+        group = bank >> 2
+        limits = []
+        if name == "ACT":
+            limits.append((state["bank_pre"][bank] + p.tRP, f"ACT bank {bank} after PRE + tRP"))
+            limits.append((state["bank_act"][bank] + p.tRC, f"ACT bank {bank} after ACT + tRC"))
+            for other in range(4):
+                same = other == group
+                limits.append((state["bg_act"][other] + (p.tRRD_L if same else p.tRRD_S),
+                               f"ACT bank {bank} after ACT in group {other} + tRRD_{'L' if same else 'S'}"))
+            if len(state["act_history"]) >= 4:
+                limits.append((state["act_history"][-4] + p.tFAW, f"ACT bank {bank} after fourth-last ACT + tFAW"))
+        elif name in ("RD", "WR"):
+            limits.append((state["bank_act"][bank] + p.tRCD, f"{name} bank {bank} after ACT + tRCD"))
+            for other in range(4):
+                same = other == group
+                limits.append((state["bg_rdwr"][other] + (p.tCCD_L if same else p.tCCD_S),
+                               f"{name} bank {bank} after RD/WR in group {other} + tCCD_{'L' if same else 'S'}"))
+            if name == "RD":
+                for other in range(4):
+                    same = other == group
+                    limits.append((state["bg_wr"][other] + p.CWL + 4 + (p.tWTR_L if same else p.tWTR_S),
+                                   f"RD bank {bank} after WR in group {other} + CWL + 4 + tWTR_{'L' if same else 'S'}"))
+                limits.append((state["mr0_dll_reset"] + p.tDLLK, f"RD bank {bank} after DLL reset + tDLLK"))
+            else:
+                limits.append((state["last_rd"] + p.tRTW, f"WR bank {bank} after RD + tRTW"))
+        else:
+            limits.append((state["bank_act"][bank] + p.tRAS, f"{name} bank {bank} after ACT + tRAS"))
+            limits.append((state["bank_rd"][bank] + p.tRTP, f"{name} bank {bank} after RD + tRTP"))
+            limits.append((state["bank_wr"][bank] + p.CWL + 4 + p.tWR, f"{name} bank {bank} after WR + CWL + 4 + tWR"))
+        return limits
 
     def _check_init_step(self, clock, command):
         name = command["cmd"]
@@ -540,35 +579,14 @@ class DfiChecker:
             state["last_zqcl"] = clock
 
     def _legal(self, state, clock, name, bank):
-        p = self.params
         if state["prea_pending"] is not None:
             return False
-        limits = [state["last_ref"] + p.tRFC, state["last_mrs"] + p.tMOD, state["last_zqcl"] + p.tZQinit]
-        group = bank >> 2
-        is_open = state["open_row"][bank] is not None
-        if name == "ACT":
-            if is_open:
-                return False
-            limits += [state["bank_pre"][bank] + p.tRP, state["bank_act"][bank] + p.tRC]
-            limits += [state["bg_act"][other] + (p.tRRD_L if other == group else p.tRRD_S) for other in range(4)]
-            if len(state["act_history"]) >= 4:
-                limits.append(state["act_history"][-4] + p.tFAW)
-        elif name in ("RD", "WR"):
-            if not is_open:
-                return False
-            limits.append(state["bank_act"][bank] + p.tRCD)
-            limits += [state["bg_rdwr"][other] + (p.tCCD_L if other == group else p.tCCD_S) for other in range(4)]
-            if name == "RD":
-                limits += [state["bg_wr"][other] + p.CWL + 4 + (p.tWTR_L if other == group else p.tWTR_S) for other in range(4)]
-                limits.append(state["mr0_dll_reset"] + p.tDLLK)
-            else:
-                limits.append(state["last_rd"] + p.tRTW)
-        else:
-            if not is_open:
-                return False
-            limits += [state["bank_act"][bank] + p.tRAS, state["bank_rd"][bank] + p.tRTP,
-                       state["bank_wr"][bank] + p.CWL + 4 + p.tWR]
-        return clock >= max(limits)
+
+        # ACT needs a closed bank, RD, WR and PRE an open one
+        if (state["open_row"][bank] is None) != (name == "ACT"):
+            return False
+        limits = self._quiet_limits(state, name) + self._bank_limits(state, name, bank)
+        return clock >= max(earliest for earliest, _ in limits)
 
     # per command
 
@@ -581,29 +599,23 @@ class DfiChecker:
         for bank in range(16):
             self._need(clock, self.bank_pre[bank] + self.params.tRP, f"{name} after bank {bank} precharge + tRP")
 
+    def _check_bank_limits(self, clock, name, bank):
+        for earliest, what in self._bank_limits(vars(self), name, bank):
+            self._need(clock, earliest, what)
+
     def _pre_bank(self, clock, bank, name):
-        p = self.params
-        self._need(clock, self.bank_act[bank] + p.tRAS, f"{name} bank {bank} after ACT + tRAS")
-        self._need(clock, self.bank_rd[bank] + p.tRTP, f"{name} bank {bank} after RD + tRTP")
-        self._need(clock, self.bank_wr[bank] + p.CWL + 4 + p.tWR, f"{name} bank {bank} after WR + CWL + 4 + tWR")
+        self._check_bank_limits(clock, name, bank)
         self.open_row[bank] = None
         self.bank_pre[bank] = clock
 
     def _on_act(self, clock, command):
-        p = self.params
         bank = command["bank"]
         group = bank >> 2
         if self.open_row[bank] is not None:
             self._error(clock, f"ACT to bank {bank}, which holds row {self.open_row[bank]}")
         if self.closed_row[bank] is not None and command["row"] == self.closed_row[bank]:
             self._error(clock, f"ACT to bank {bank} opens row {command['row']} again, which the PRE before it closed (open-row policy)")
-        self._need(clock, self.bank_pre[bank] + p.tRP, f"ACT bank {bank} after PRE + tRP")
-        self._need(clock, self.bank_act[bank] + p.tRC, f"ACT bank {bank} after ACT + tRC")
-        for other in range(4):
-            gap = p.tRRD_L if other == group else p.tRRD_S
-            self._need(clock, self.bg_act[other] + gap, f"ACT bank {bank} after ACT in group {other} + tRRD_{'L' if other == group else 'S'}")
-        if len(self.act_history) >= 4:
-            self._need(clock, self.act_history[-4] + p.tFAW, f"ACT bank {bank} after fourth-last ACT + tFAW")
+        self._check_bank_limits(clock, "ACT", bank)
         self._check_refresh_drain(clock, command)
 
         self.open_row[bank] = command["row"]
@@ -615,27 +627,15 @@ class DfiChecker:
         self.act_history = (self.act_history + [clock])[-4:]
 
     def _column(self, clock, command):
-        p = self.params
         name = command["cmd"]
         bank = command["bank"]
-        group = bank >> 2
         if self.open_row[bank] is None:
             self._error(clock, f"{name} to idle bank {bank}")
-        self._need(clock, self.bank_act[bank] + p.tRCD, f"{name} bank {bank} after ACT + tRCD")
-        for other in range(4):
-            same = other == group
-            self._need(clock, self.bg_rdwr[other] + (p.tCCD_L if same else p.tCCD_S),
-                       f"{name} bank {bank} after RD/WR in group {other} + tCCD_{'L' if same else 'S'}")
-        return bank, group
+        self._check_bank_limits(clock, name, bank)
+        return bank, bank >> 2
 
     def _on_rd(self, clock, command):
-        p = self.params
         bank, group = self._column(clock, command)
-        for other in range(4):
-            same = other == group
-            self._need(clock, self.bg_wr[other] + p.CWL + 4 + (p.tWTR_L if same else p.tWTR_S),
-                       f"RD bank {bank} after WR in group {other} + CWL + 4 + tWTR_{'L' if same else 'S'}")
-        self._need(clock, self.mr0_dll_reset + p.tDLLK, f"RD bank {bank} after DLL reset + tDLLK")
         self._check_refresh_drain(clock, command)
         self.bank_rd[bank] = clock
         self.bg_rdwr[group] = clock
@@ -644,7 +644,6 @@ class DfiChecker:
 
     def _on_wr(self, clock, command):
         bank, group = self._column(clock, command)
-        self._need(clock, self.last_rd + self.params.tRTW, f"WR bank {bank} after RD + tRTW")
         self._check_refresh_drain(clock, command)
         self.bank_wr[bank] = clock
         self.bg_rdwr[group] = clock
@@ -699,7 +698,7 @@ class DfiChecker:
         ready = [4 * floor, self.last_ref + p.tRFC, self.reconfig_busy_until]
         for bank in range(16):
             if self.open_row[bank] is not None:
-                ready += [self.bank_act[bank] + p.tRAS, self.bank_rd[bank] + p.tRTP, self.bank_wr[bank] + p.CWL + 4 + p.tWR]
+                ready += [earliest for earliest, _ in self._bank_limits(vars(self), "PREA", bank)]
         return self._phase0_at_or_after(max(ready)), self.reconfig_busy_until >= 4 * due
 
     def _check_refresh_prea(self, clock, expected, overlap):
