@@ -287,7 +287,6 @@ class _Line:
         self.location = location
         self.earliest = earliest
         self.data_cycle = None
-        self.clock = None
         self.completion = None
         self.free_cycle = None
         self.last_beat = None
@@ -464,7 +463,6 @@ class LineChecker:
         if seen != expected:
             self._error(cycle, f"port {port}: {name} at clock {clock} reaches bank {seen[0]} row {seen[1]} column burst {seen[2]}, "
                                f"the next line in stream order is 0x{line.address:x} at bank {expected[0]} row {expected[1]} column burst {expected[2]}")
-        line.clock = clock
         if name == "RD":
             if cycle < line.earliest:
                 self._error(cycle, f"port {port}: RD of line 0x{line.address:x} in cycle {cycle}, earliest {line.earliest} from its AR")
