@@ -644,16 +644,18 @@ From the due cycle on, the refresh is pending and the engine drains.
 * A PRE or ACT in the FIFO is withdrawn and enters again after the refresh.
 * The RD or WR of an access that started before the due cycle still enters
   and issues. Nothing else enters the FIFO.
-* PREA is on DFI at phase 0 of the first cycle ``c >= max(D + 2, L + 2)`` at
-  which ``tRAS``, ``tRTP`` and write recovery allow a PRE to every bank,
-  where ``D`` is the due cycle and ``L`` the cycle of the last such RD or WR
-  (``c >= D + 2`` when there is none).
+* PREA is on DFI at phase 0 of the first cycle
+  ``c >= max(D + 2, L + 2, F + 3)`` at which ``tRAS``, ``tRTP`` and write
+  recovery allow a PRE to every bank. ``D`` is the due cycle and ``L`` the
+  cycle of the last such RD or WR. ``F`` is the end cycle of the last
+  reconfiguration that started in cycle ``D - 2`` or earlier (see
+  Reconfiguration). A term whose event did not happen is left out.
 * REF is on DFI at the first phase-0 clock at or after PREA + ``tRP``. No
   command is on DFI in between. The *hold* (only pre-due RD and WR enter)
   runs from the due cycle until the REF is on DFI.
 * The first ACT after the refresh is legal at REF + ``tRFC``. The refresh
-  stays pending, for the class rule, until the first cycle ``c`` with
-  ``4 c >= REF + tRFC``.
+  stays pending, for the class rule, until its pending end ``U``, the first
+  cycle with ``4 U >= REF + tRFC``.
 * After the refresh every bank is idle, and every generator chooses its
   command again from the idle state.
 
@@ -681,23 +683,37 @@ larger ``BOUND`` value, but the analysis does not cover it.
 Reconfiguration
 ~~~~~~~~~~~~~~~
 
-When ``CTRL.DRAIN_REQ`` is cleared after a write to a mode register, ``CL``,
-``CWL`` or a partition register, ``STATUS.RESEQ_BUSY`` is set and the
-engine places PREA, at phase 0 once every bank allows a PRE. After a mode
-register, ``CL`` or ``CWL`` write it then places MRS to MR3, MR6, MR5, MR4,
-MR2, MR1 and MR0, the first ``tRP`` after PREA, with ``tMRD`` between and
-``tMOD`` after, with MR0's DLL reset bit (A8) cleared, and without MR6 while
-``CTRL.TRAIN_EN`` is set. ``STATUS.RESEQ_BUSY`` then clears (``tRP`` after
-PREA when no MRS is needed) and the ports open. A reconfiguration waits for
-a pending refresh, and a refresh that falls due during it waits until it
-ends.
-
 A reconfiguration is armed by an accepted write to a mode register, ``CL``,
 ``CWL`` or a ``PART`` register while ``CTRL.DRAIN_REQ`` is set, and it starts
 when a ``CTRL`` write clears ``DRAIN_REQ`` while ``STATUS.INIT_DONE`` is set.
 An accepted ``INIT_START`` disarms it, because initialization writes every
-mode register. Refresh goes on during
-a drain on its schedule.
+mode register. Refresh goes on during a drain on its schedule.
+
+``STATUS.RESEQ_BUSY`` is set in the start cycle ``S`` of the
+reconfiguration and clears in its end cycle ``F``. The engine places PREA at
+phase 0 of the first cycle ``c >= max(S, U) + 3`` at which every bank allows
+a PRE, where ``U`` is the pending end of the last refresh placed before it
+(``c >= S + 3`` when there is none). After a mode register, ``CL`` or
+``CWL`` write it then places MRS to MR3, MR6, MR5, MR4, MR2, MR1 and MR0,
+the first ``tRP`` after PREA and each later one ``tMRD`` after the previous,
+with MR0's DLL reset bit (A8) cleared, and without MR6 while
+``CTRL.TRAIN_EN`` is set. ``F`` is the cycle in which the wait of ``tMOD``
+after the last MRS ends, or the wait of ``tRP`` after PREA when no MRS is
+needed. The ports then open.
+
+A refresh and a reconfiguration are served one after the other. A refresh
+with due cycle ``D <= S + 1`` is served first, which includes a refresh that
+is pending in cycle ``S`` and one that falls due in cycle ``S`` or
+``S + 1``. The reconfiguration's PREA then waits for its pending end ``U``.
+A refresh with ``D >= S + 2`` waits until the reconfiguration has ended,
+through the ``F + 3`` term of its PREA (see Refresh). A reconfiguration that
+starts right after another has ended follows the same rules.
+
+No port shows ``S``. It lies after the first ``clk`` cycle in which
+``apb_psel`` is high for the ``CTRL`` write and no later than the cycle in
+which that write completes. When the write completes by cycle ``U``, the
+PREA is therefore at phase 0 of cycle ``U + 3``, because every bank is idle
+after a refresh.
 
 Drain
 -----

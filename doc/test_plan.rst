@@ -377,6 +377,18 @@ Data, monitor, refresh and resets
        ``test_sched.test_init_and_reseq``
      - ``c_mrs_replay``, ``c_part_write``, ``c_part_refused``
      - DFI timing checker, DRAM model (CL), register model
+   * - Order and PREA cycles of a refresh and a reconfiguration that meet,
+       with and without MRS, and two reconfigurations back to back
+       (Refresh, Reconfiguration)
+     - ``test_reseq_refresh_timing.test_reseq_refresh_mrs``,
+       ``test_reseq_refresh_timing.test_reseq_refresh_no_mrs``
+     - none
+     - The test's own PREA predictions from DFI, with the start cycle
+       ``S`` read from the refresh engine and checked against the APB
+       write. The DFI timing checker still judges only that such a refresh
+       PREA is not early, and for a refresh due in the end cycle of a
+       reconfiguration without MRS it expects ``D + 2``, so
+       ``test_reseq_refresh_no_mrs`` fails with it today.
    * - Drain (Drain)
      - ``test_faults.test_drain_under_traffic`` (2 sets),
        ``test_corner.test_copy_engine_with_drain``
