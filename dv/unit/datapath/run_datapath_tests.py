@@ -80,7 +80,7 @@ def main():
     if tally is None:
         return 1
 
-    expected = {"test_wdata_path": 9, "test_rdata_path": 6, "test_lat_mon": 6}
+    expected = {"test_wdata_path": 9, "test_rdata_path": 6, "test_lat_mon": 9}
     for top, sources, module, seed in BENCHES:
         if args.bench and top not in args.bench:
             continue

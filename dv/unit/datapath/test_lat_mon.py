@@ -19,6 +19,8 @@ from datapath_bench import (
 )
 
 LAT_MAX = (1 << LAT_W) - 1
+# The monitor keeps the age of an oldest access in one bit more than a latency.
+AGE_MAX = (1 << (LAT_W + 1)) - 1
 CNT_MAX = (1 << 16) - 1
 IN_FLIGHT_MAX = 8
 # A violation or a completion changes the outputs two cycles after the cycle
@@ -85,29 +87,49 @@ def monitor_model(stim):
             if acc_class is not None:
                 queues[req][acc_class >> 1].append({"start": cycle, "class": acc_class, "counted": False})
 
+    # Apply the updates cycle by cycle and share the values of unchanged cycles,
+    # because the saturation cases run well over 100,000 cycles.
+    viol_by_cycle = {}
+    for update, req in viol_updates:
+        viol_by_cycle.setdefault(update, []).append(req)
+    max_by_cycle = {}
+    for update, req, acc_class, latency in max_updates:
+        max_by_cycle.setdefault(update, []).append((req, acc_class, latency))
     expected = []
-    clear_from = 0
+    counts = [0] * NUM_REQ
+    maxlat = [[0] * NUM_CLASS for _ in range(NUM_REQ)]
+    ref_max = 0
     for cycle in range(stim.cycles):
-        if cycle - 1 in stim.clear:
-            clear_from = cycle - 1
-        window = range(clear_from, cycle)
-        counts = [0] * NUM_REQ
+        update = cycle - 1
+        changed = not expected
+        if update in stim.clear:
+            counts = [0] * NUM_REQ
+            maxlat = [[0] * NUM_CLASS for _ in range(NUM_REQ)]
+            ref_max = 0
+            changed = True
         viol_set = 0
-        for update, req in viol_updates:
-            if update in window:
+        if update in viol_by_cycle:
+            counts = list(counts)
+            for req in viol_by_cycle[update]:
                 counts[req] = min(counts[req] + 1, CNT_MAX)
-            if update == cycle - 1:
                 viol_set |= 1 << req
-        maxlat = [[0] * NUM_CLASS for _ in range(NUM_REQ)]
-        for update, req, acc_class, latency in max_updates:
-            if update in window:
+            changed = True
+        if update in max_by_cycle:
+            maxlat = [list(row) for row in maxlat]
+            for req, acc_class, latency in max_by_cycle[update]:
                 maxlat[req][acc_class] = max(maxlat[req][acc_class], latency)
-        ref_max = max([delay for ref_cycle, delay in stim.refs.items() if ref_cycle in window], default=0)
+            changed = True
+        if update in stim.refs:
+            ref_max = max(ref_max, stim.refs[update])
+            changed = True
         late_cycle = cycle - REF_DELAY
         ref_late = int(late_cycle in stim.refs and stim.refs[late_cycle] > stim.at(stim.ref_limit, late_cycle))
-        expected.append(
-            {"viol_cnt": counts, "viol_set": viol_set, "maxlat": maxlat, "ref_max": ref_max, "ref_late": ref_late}
-        )
+        if changed or viol_set or ref_late or expected[-1]["viol_set"] or expected[-1]["ref_late"]:
+            expected.append(
+                {"viol_cnt": counts, "viol_set": viol_set, "maxlat": maxlat, "ref_max": ref_max, "ref_late": ref_late}
+            )
+        else:
+            expected.append(expected[-1])
     return expected
 
 
@@ -302,3 +324,76 @@ async def monitor_reset_under_traffic(dut):
     expected = await monitor_case(dut, "after_reset", stim, clock_running=True)
     counts = [1 + (20 + 3 * req - 1 > 30) for req in range(NUM_REQ)]
     assert expected[-1]["viol_cnt"] == counts, f"{name}: model counts {expected[-1]['viol_cnt']}"
+
+
+@cocotb.test()
+async def monitor_age_and_latency_saturation(dut):
+    """An oldest access held past the 17-bit age and latencies past 16 bits saturate, and bound 0xFFFF still counts one cycle over it."""
+    stim = Stimulus(AGE_MAX + 330)
+
+    # a closed read of requestor 4 held past the age maximum, then a short one
+    long_end = AGE_MAX + 230
+    stim.access(4, 1, start=10, end=long_end)
+    stim.access(4, 1, start=long_end + 15, end=long_end + 30)
+
+    # closed writes of requestor 4 at the bound and one cycle over it
+    stim.access(4, 3, start=15, end=15 + LAT_MAX)
+    over_start = 15 + LAT_MAX + 10
+    stim.access(4, 3, start=over_start, end=over_start + LAT_MAX + 1)
+
+    # an open read of requestor 6 whose latency needs 17 bits
+    stim.access(6, 0, start=50, end=50 + 100_000)
+    expected = await monitor_case(dut, "age_and_latency_saturation", stim)
+    final = expected[-1]
+    assert final["maxlat"][4][1] == LAT_MAX, f"model: MAXLAT[4][1] {final['maxlat'][4][1]}"
+    assert final["maxlat"][4][3] == LAT_MAX and final["maxlat"][6][0] == LAT_MAX
+    assert final["viol_cnt"][4] == 2, f"model: VIOL_CNT[4] {final['viol_cnt'][4]}, expected the long read and one write"
+    assert final["viol_cnt"][6] == 1
+    assert sum(final["viol_cnt"]) == 3
+
+
+@cocotb.test()
+async def monitor_oldest_after_age_saturation(dut):
+    """A read waiting more than 131,071 cycles behind an older one is counted when it becomes the oldest."""
+    stim = Stimulus(AGE_MAX + 330)
+    long_end = AGE_MAX + 230
+    stim.access(4, 0, start=10, end=long_end)
+    stim.access(4, 1, start=30, end=long_end + 10)
+    stim.access(5, 1, start=30, end=long_end + 10)
+    expected = await monitor_case(dut, "oldest_after_age_saturation", stim)
+
+    # The open read is counted at age 65,536 and the closed one as it becomes the oldest.
+    final = expected[-1]
+    assert expected[long_end + 2]["viol_cnt"][4] == 1 and expected[long_end + 3]["viol_cnt"][4] == 2, \
+        "model: the waiting read is not counted in the cycle after the older one completes"
+    assert final["viol_cnt"][4] == 2 and final["viol_cnt"][5] == 1
+    assert final["maxlat"][4][0] == LAT_MAX and final["maxlat"][4][1] == LAT_MAX and final["maxlat"][5][1] == LAT_MAX
+
+
+@cocotb.test()
+async def monitor_violation_count_saturation(dut):
+    """More than 65,535 violations of one requestor with bound 0 hold VIOL_CNT at 65,535 until a clear."""
+    accesses = CNT_MAX + 200
+    latency = 4
+    stim = Stimulus(accesses + 400)
+    stim.bounds[0][2] = [0] * NUM_CLASS
+    stim.bounds[0][7] = [0] * NUM_CLASS
+
+    # one start per cycle, reads and writes in turn, each counted once
+    for index in range(accesses):
+        stim.access(2, (index % 2) * 2 + (index // 2) % 2, start=1 + index, end=1 + index + latency)
+
+    # requestor 7 counts a few alongside
+    for index in range(0, accesses, 5000):
+        stim.access(7, 1, start=1 + index, end=1 + index + 20)
+    clear = accesses + 100
+    stim.clear = {clear}
+    for index in range(3):
+        stim.access(2, 0, start=clear + 10 + 10 * index, end=clear + 12 + 10 * index)
+    expected = await monitor_case(dut, "violation_count_saturation", stim)
+    saturated = expected[clear]["viol_cnt"]
+    assert saturated[2] == CNT_MAX, f"model: VIOL_CNT[2] {saturated[2]} before the clear"
+    assert saturated[7] == len(range(0, accesses, 5000))
+    filled = next(cycle for cycle, values in enumerate(expected) if values["viol_cnt"][2] == CNT_MAX)
+    assert clear - filled > 150, f"model: the count filled in cycle {filled}, too close to the clear for a held check"
+    assert expected[-1]["viol_cnt"] == [0, 0, 3, 0, 0, 0, 0, 0], f"model: after the clear {expected[-1]['viol_cnt']}"

@@ -38,19 +38,26 @@ TESTS = [
     "test_init_cancels_refresh",
     "test_nothing_due_after_reset",
     "test_queued_refresh_delay",
+    "test_ref_in_due_cycle_with_one_owed",
+]
+# Drains that leave a refresh unserved run in a simulator of their own, so
+# that an assertion stop in one of them leaves the results of the others.
+SOLO_TESTS = [
+    "test_refresh_due_with_two_owed",
+    "test_refresh_delay_saturates",
 ]
 SEEDS = [11, 29]
 
 
-def count_results(results_xml):
+def count_results(results_xml, names=TESTS):
     """Passed and failed test names; a test missing from the file counts as failed."""
     outcome = {}
     if results_xml.exists():
         for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
             failed = case.find("failure") is not None or case.find("error") is not None
             outcome[case.get("name")] = not failed
-    passed = [name for name in TESTS if outcome.get(name) is True]
-    failed = [name for name in TESTS if outcome.get(name) is not True]
+    passed = [name for name in names if outcome.get(name) is True]
+    failed = [name for name in names if outcome.get(name) is not True]
     return passed, failed
 
 
@@ -81,31 +88,33 @@ def main() -> int:
         )
     except Exception as error:  # a build that cannot run is a failure
         print(f"refresh: build failed: {error}", flush=True)
-        print(f"0 passed, {len(TESTS) * len(SEEDS)} failed")
+        print(f"0 passed, {(len(TESTS) + len(SOLO_TESTS)) * len(SEEDS)} failed")
         return 1
 
+    batches = [("", TESTS)] + [(f"_{name}", [name]) for name in SOLO_TESTS]
     for seed in SEEDS:
-        results_xml = build / f"results_seed{seed}.xml"
-        if results_xml.exists():
-            results_xml.unlink()
-        print(f"refresh: running {len(TESTS)} tests with seed {seed}", flush=True)
-        try:
-            runner.test(
-                test_module="test_refresh",
-                hdl_toplevel=TOP,
-                testcase=TESTS,
-                seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-                extra_env={"REFRESH_SEED": str(seed), "PYTHONPATH": str(HERE)},
-                build_dir=build,
-                test_dir=build,
-                results_xml=results_xml.name,
-            )
-        except Exception as error:  # a crashed simulation still reports what it finished
-            print(f"refresh: simulation with seed {seed} stopped: {error}", flush=True)
-        good, _ = count_results(results_xml)
-        for name in TESTS:
-            tally.record(f"seed{seed}.{name}", name in good)
+        for suffix, names in batches:
+            results_xml = build / f"results_seed{seed}{suffix}.xml"
+            if results_xml.exists():
+                results_xml.unlink()
+            print(f"refresh: running {len(names)} tests with seed {seed}", flush=True)
+            try:
+                runner.test(
+                    test_module="test_refresh",
+                    hdl_toplevel=TOP,
+                    testcase=names,
+                    seed=seed,
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                    extra_env={"REFRESH_SEED": str(seed), "PYTHONPATH": str(HERE)},
+                    build_dir=build,
+                    test_dir=build,
+                    results_xml=results_xml.name,
+                )
+            except Exception as error:  # a crashed simulation still reports what it finished
+                print(f"refresh: simulation with seed {seed} stopped: {error}", flush=True)
+            good, _ = count_results(results_xml, names)
+            for name in names:
+                tally.record(f"seed{seed}.{name}", name in good)
 
     return tally.finish()
 

@@ -17,6 +17,7 @@ NUM_REQ = 8
 NUM_BANK = 16
 MR_W = 14
 ALL_BANKS = (1 << NUM_BANK) - 1
+REF_DELAY_MAX = (1 << 16) - 1
 MR0_DLL_RESET = 1 << 8
 INIT_MRS_ORDER = (3, 6, 5, 4, 2, 1, 0)
 CMD_NAMES = {0: "NOP", 1: "ACT", 2: "RD", 3: "WR", 4: "PRE", 5: "PREA", 6: "REF", 7: "MRS", 8: "ZQCL"}
@@ -382,6 +383,11 @@ def expect_run(env, t0, last, reseqs):
     PREA on DFI no earlier than REF + tRFC. One owed at that REF keeps the bus
     and has its PREA placed in the first cycle of the wait's end whose busy and
     PRE flags allow it. One that falls due later in the wait drains first.
+
+    A refresh that falls due while two earlier ones still wait for their REF
+    is never served, because at most one is held behind the pending one. A
+    REF in its due cycle counts as placed before it. The reported delay
+    saturates at the 16 bits of REF_MAX.
     """
     timing = env.timing
     dues = []
@@ -390,12 +396,18 @@ def expect_run(env, t0, last, reseqs):
         dues.append(t0 + ceil4(k * timing["tREFI"]))
         k += 1
     result = {"commands": [], "own": set(), "pending": set(), "owed": set(), "refs": [],
-              "reseq_busy": set(), "jobs": [], "dues": dues}
+              "reseq_busy": set(), "jobs": [], "dues": dues, "dropped": []}
     free = t0
     due_index = 0
     reseq_index = 0
     while True:
         next_due = dues[due_index] if due_index < len(dues) else None
+        if next_due is not None:
+            waiting = [job for job in result["jobs"] if job["kind"] == "ref" and job["ref"] > next_due]
+            if len(waiting) >= 2:
+                result["dropped"].append(next_due)
+                due_index += 1
+                continue
         next_reseq = reseqs[reseq_index]["cycle"] + 1 if reseq_index < len(reseqs) else None
         triggers = [x for x in (next_due - 1 if next_due else None, next_reseq) if x is not None]
         if not triggers:
@@ -430,7 +442,7 @@ def expect_run(env, t0, last, reseqs):
             result["commands"].append((ref, 0, "REF", None, None))
             result["pending"] |= set(range(next_due, end))
             result["owed"] |= set(range(next_due, ref))
-            result["refs"].append((ref, ref - next_due))
+            result["refs"].append((ref, min(ref - next_due, REF_DELAY_MAX)))
             result["jobs"].append({"kind": "ref", "due": next_due, "prea": prea, "ref": ref,
                                    "end": end, "quiet": quiet, "release": release})
             due_index += 1
@@ -803,3 +815,93 @@ async def test_queued_refresh_delay(dut):
                 f"REF in cycle {job['ref']} reported delay {delay}, due cycle {job['due']}"
         env.dut._log.info("due %d cycles from the REF ahead: REF %d, PREA %d, delay %d", offset,
                           queued["ref"], queued["prea"], queued["ref"] - queued["due"])
+
+
+def refs_by_due(expected):
+    return {job["due"]: job for job in expected["jobs"] if job["kind"] == "ref"}
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_ref_in_due_cycle_with_one_owed(dut):
+    """A held REF placed one cycle before and in the due cycle of the refresh after the owed one, which is served after it."""
+    env, t0 = await initialized_env(dut, odd_timing())
+    timing = env.timing
+
+    # Hold refresh 3g + 1 so that its REF lands offset cycles before the due
+    # cycle of refresh 3g + 3, with refresh 3g + 2 owed behind it.
+    offsets = (1, 0)
+    for group, offset in enumerate(offsets):
+        held_due = due_cycle(env, t0, 3 * group + 1)
+        ref = due_cycle(env, t0, 3 * group + 3) - offset
+        prea = ref - max(1, ceil4(timing["tRP"]))
+        env.busy_windows.append(Window(held_due, prea - 3, 1 << group))
+    last = due_cycle(env, t0, 3 * len(offsets) + 1) + 80
+    expected = await run_and_check(env, t0, last)
+
+    # check each group against the refresh rules
+    jobs = refs_by_due(expected)
+    for group, offset in enumerate(offsets):
+        held, owed, third = (due_cycle(env, t0, 3 * group + k) for k in (1, 2, 3))
+        assert held in jobs and third - jobs[held]["ref"] == offset, \
+            f"test setup: the held REF is not {offset} cycles before due cycle {third}"
+        assert owed in jobs and jobs[owed]["prea"] == jobs[held]["end"], "the owed refresh was not served next"
+        assert third in jobs and jobs[third]["prea"] == jobs[owed]["end"], \
+            f"refresh due {offset} cycles after the held REF was not served after the owed one"
+        served = [due for due in (held, owed, third) if due in jobs]
+        delays = [env.trace[jobs[due]["ref"]]["ref_delay"] for due in served]
+        assert delays == [jobs[due]["ref"] - due for due in served], f"delays {delays} for due cycles {served}"
+        env.dut._log.info("held REF %d cycles before the third due cycle: %d of 3 refreshes served, delays %s",
+                          offset, len(served), delays)
+    served_total = 3 * len(offsets) + 1
+    assert len(jobs) == served_total, f"{len(jobs)} refreshes served, expected {served_total}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_refresh_due_with_two_owed(dut):
+    """A drain over three tREFI drops the refreshes that fall due while two wait and keeps the schedule."""
+    env, t0 = await initialized_env(dut, odd_timing())
+    first_due = due_cycle(env, t0, 1)
+    busy_last = (due_cycle(env, t0, 4) + due_cycle(env, t0, 5)) // 2
+    env.busy_windows.append(Window(first_due, busy_last, 0b1000_0001))
+    last = due_cycle(env, t0, 6) + 80
+    expected = await run_and_check(env, t0, last)
+
+    # refreshes 3 and 4 fall due while 1 and 2 wait, 5 and 6 keep their cycles
+    jobs = refs_by_due(expected)
+    dues = [due_cycle(env, t0, k) for k in range(1, 7)]
+    assert sorted(jobs) == [dues[0], dues[1], dues[4], dues[5]], f"served due cycles {sorted(jobs)}, all {dues}"
+    assert jobs[dues[0]]["ref"] > dues[3], "test setup: the held REF is not after the fourth due cycle"
+    assert jobs[dues[1]]["prea"] == jobs[dues[0]]["end"], "the owed refresh was not served next"
+    for due in (dues[4], dues[5]):
+        delay = env.trace[jobs[due]["ref"]]["ref_delay"]
+        assert delay == jobs[due]["ref"] - due < 10, f"refresh due in cycle {due} reported delay {delay}"
+    assert env.trace[jobs[dues[1]]["ref"]]["ref_delay"] == jobs[dues[1]]["ref"] - dues[1]
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_refresh_delay_saturates(dut):
+    """A refresh held more than 65,535 cycles reports the largest 16-bit delay."""
+    env, t0 = await initialized_env(dut, odd_timing())
+    first_due = due_cycle(env, t0, 1)
+
+    # End the hold 200 cycles after a due cycle, so that no refresh falls due
+    # between the held REF and the owed one served after it.
+    k = 1
+    while due_cycle(env, t0, k) < first_due + REF_DELAY_MAX + 100:
+        k += 1
+    busy_last = due_cycle(env, t0, k) + 200
+    env.busy_windows.append(Window(first_due, busy_last, 0b100))
+    last = due_cycle(env, t0, k + 2) + 80
+    env.dut._log.info("holding the refresh due in cycle %d until cycle %d", first_due, busy_last)
+    expected = await run_and_check(env, t0, last)
+
+    jobs = refs_by_due(expected)
+    held = jobs[first_due]
+    assert held["ref"] - first_due > REF_DELAY_MAX, f"test setup: REF only {held['ref'] - first_due} cycles late"
+    assert env.trace[held["ref"]]["ref_delay"] == REF_DELAY_MAX, \
+        f"REF {held['ref'] - first_due} cycles after its due cycle reported {env.trace[held['ref']]['ref_delay']}"
+    owed = jobs[due_cycle(env, t0, 2)]
+    assert owed["prea"] == held["end"], "the owed refresh was not served next"
+    assert len(expected["dropped"]) == k - 2, f"{len(expected['dropped'])} refreshes dropped, expected {k - 2}"
+    for due in (due_cycle(env, t0, k + 1), due_cycle(env, t0, k + 2)):
+        assert due in jobs and env.trace[jobs[due]["ref"]]["ref_delay"] < 10, f"refresh due in cycle {due} not on time"
