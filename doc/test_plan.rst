@@ -320,6 +320,17 @@ Data, monitor, refresh and resets
        ``test_faults.test_monitor_counts_violation_in_flight``
      - ``c_irq_rise``
      - Data path bench, reference model, bound calculator
+   * - Saturation of the age, ``MAXLAT`` and ``VIOL_CNT``, a read and a
+       write over their bounds in one cycle, ``MON_CLEAR`` among updates,
+       ``irq`` with ``VIOL`` (Latency and the monitor, Interrupt)
+     - ``test_lat_mon.monitor_age_and_latency_saturation``,
+       ``test_lat_mon.monitor_oldest_after_age_saturation``,
+       ``test_lat_mon.monitor_violation_count_saturation``,
+       ``test_spec_monitor.test_read_and_write_exceed_in_one_cycle``,
+       ``test_spec_monitor.test_mon_clear_among_updates``,
+       ``test_spec_monitor.test_irq_with_first_excess``
+     - ``c_irq_rise``
+     - Data path bench, reference model
    * - No access over its class bound, and the bound is tight (Latency and
        the monitor)
      - ``test_model_bounds.test_bounds_adversarial`` (2 sets),
@@ -355,15 +366,20 @@ Data, monitor, refresh and resets
        ``test_sched.test_row_command_in_due_cycle``
      - ``c_ref``, ``c_prea_after_drain``, ``c_act_at_trfc``
      - DFI timing checker, reference model
-   * - A second refresh due while one is pending (Refresh)
+   * - A second refresh due while one is pending, a third with one owed,
+       and refreshes dropped while two wait (Refresh)
      - ``test_refresh.test_refresh_queued_due``,
+       ``test_refresh.test_queued_refresh_delay``,
+       ``test_refresh.test_ref_in_due_cycle_with_one_owed``,
+       ``test_refresh.test_refresh_due_with_two_owed``,
        ``test_spec_dfi.test_refresh_due_while_pending``
      - none
      - The refresh tests' expected sequence, DFI timing checker
    * - ``REF_MAX`` and ``REF_LATE`` (Refresh)
      - ``test_lat_mon.monitor_random``, ``test_apb.test_interrupt``,
        ``test_corner.test_refresh_due_with_closed_write_waiting``
-       (``REF_MAX``), ``test_spec_dfi.test_ref_limit_and_late``
+       (``REF_MAX``), ``test_spec_dfi.test_ref_limit_and_late``,
+       ``test_refresh.test_refresh_delay_saturates``
      - none
      - Data path bench, register model, DFI timing checker
    * - MRS replay and partition change on drain release (Reconfiguration,
@@ -414,9 +430,9 @@ Data, monitor, refresh and resets
 Port, register and monitor rules from the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The modules ``test_spec_axi`` and ``test_spec_regs`` test the AXI ports,
-the register map and the latency monitor against the interface
-specification alone. Every expected value comes from the scoreboard, the
+The modules ``test_spec_axi``, ``test_spec_regs`` and ``test_spec_monitor``
+test the AXI ports, the register map and the latency monitor against the
+interface specification alone. Every expected value comes from the scoreboard, the
 reference model, the register table or the DFI commands seen by the
 testbench, never from a value read back from the design. You run them with
 ``python3 dv/run_tests.py -k 'test_spec_*' --no-unit``.
@@ -525,6 +541,28 @@ map and with ``sw/include/bfy_dmc_regs.h``.
        and one below it, its interrupt enable, ``REF_MAX`` under traffic
        and after ``MON_CLEAR`` (Refresh, Registers)
      - Due-to-REF delays on DFI
+   * - ``test_spec_monitor.test_read_and_write_exceed_in_one_cycle``
+     - A row-miss read and a row-miss write of requestor 6 are measured
+       once, and the same pair is run again with the read bound set to the
+       distance of their start cycles and the write bound to 0, so that
+       both first exceed their bounds in the cycle after the later start.
+       ``VIOL_CNT[6]`` must read 2 and ``VIOL`` only bit 6 (Latency and the
+       monitor)
+     - Reference model (start and completion cycles, and that the two
+       first excesses fall in one cycle)
+   * - ``test_spec_monitor.test_irq_with_first_excess``
+     - A read over a bound of 3, with ``irq`` required to rise exactly 2
+       cycles after its first excess, the cycle in which ``VIOL`` changes
+       (Latency and the monitor, Interrupt)
+     - Reference model
+   * - ``test_spec_monitor.test_mon_clear_among_updates``
+     - ``MON_CLEAR`` written while traffic on all ports updates the
+       monitor every few cycles, with bound 0 on requestors 0 to 3. One
+       cycle of the APB transfer must explain every ``VIOL_CNT``,
+       ``MAXLAT`` and ``REF_MAX`` value read afterwards, with the update of
+       that cycle kept (Latency and the monitor)
+     - Reference model (update cycles of every violation, completion and
+       REF)
 
 Before these tests, the top-level suite left the following rules of this
 area unchecked or checked only in part. The unit testbenches named in the
@@ -628,18 +666,60 @@ took 152 s of wall time on 2 CPUs while layout runs loaded the machine
      - 12,780
      - pass
 
+``test_spec_monitor`` was last run on its own with ``python3
+dv/run_tests.py -k 'test_spec_monitor*' --no-unit -j 2``, which no make
+target runs on its own. Its three jobs took 19 s of wall time at a load
+average of about 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Test
+     - Simulated cycles
+     - Result
+   * - ``test_spec_monitor.test_read_and_write_exceed_in_one_cycle``
+     - 7,736
+     - pass
+   * - ``test_spec_monitor.test_irq_with_first_excess``
+     - 5,966
+     - fail, known issue
+   * - ``test_spec_monitor.test_mon_clear_among_updates``
+     - 11,706
+     - pass
+
+In ``test_mon_clear_among_updates`` the transfer ran from cycle 6,881 to
+6,916 and the registers fit a clear in any cycle from 6,898 to 6,910, out
+of eight different outcomes over the transfer.
+
 These rules of the area are still not tested at the top level:
 
-* ``MAXLAT``, ``VIOL_CNT`` and ``REF_MAX`` saturation. Each needs more
-  than 65,535 violations or an access or drain held for more than 65,535
-  cycles, far beyond the time of ``make test``.
-* ``VIOL_CNT`` rising by 2 when a read and a write of one requestor first
-  exceed their bounds in the same cycle. The reference model counts such a
-  pair, but no test constructs it.
-* ``MON_CLEAR`` in the same cycle as an update, which needs the cycle of
-  the APB write inside the core.
-* The read-return lines taken lowest free index first, which no port
-  shows.
+* ``MAXLAT`` and ``REF_MAX`` saturation. Each needs an access or a drain
+  held for more than 65,535 cycles, and no top-level test drives the design
+  into one. The unit tests ``test_lat_mon.monitor_age_and_latency_saturation``
+  and ``test_refresh.test_refresh_delay_saturates`` cover them.
+* ``VIOL_CNT`` saturation. Its time was measured with a test module that
+  was run once through ``dv/run_tests.py`` and not kept, and no make target
+  measures it. With bound 0 on requestor 0 and 4 KB read and write bursts
+  on its two banks, 8,192 violations took 31,816 cycles and 38.6 s of wall
+  time (32,688 cycles and 40.5 s with a new row for every two bursts), at a
+  load average of about 13. The 65,536 violations of a saturation test
+  would take about 255,000 cycles and 5.2 minutes of traffic, well over
+  the 3 minutes a top-level test may take in CI, so the case is tested only
+  by ``test_lat_mon.monitor_violation_count_saturation``.
+* ``MON_CLEAR`` in the same cycle as an update. The specification does not
+  give the cycle in which an APB write takes effect in the core, so a test
+  cannot place it from the ports. ``dfi_init_start`` shows that cycle only
+  for an accepted ``INIT_START``, which is accepted only before the first
+  initialization or while drained, when no update can fall in its cycle.
+  ``test_spec_monitor.test_mon_clear_among_updates`` tests the nearest case
+  and cannot tell a kept update of the clear's own cycle from a clear one
+  cycle later. ``test_lat_mon.monitor_enable_and_clear`` tests the
+  same-cycle rule at unit level.
+* The read-return lines taken lowest free index first. No port, register
+  or DFI signal carries the index of a return-buffer line, and R beats
+  leave in AR order whatever line holds them, so the rule cannot be
+  observed at the top level.
 
 When a master's WLAST differs from the burst length, the port follows the
 burst length, as the specification says, and the checker module
@@ -1025,33 +1105,68 @@ excluded.
 Gaps and weaknesses
 -------------------
 
-Missed branch points. These six are reachable and no test reaches them yet:
+Missed branch points. The full run under Results missed six branch points.
+Five of them are now reached, as coverage runs of two unit runners alone
+show (``python3 scripts/coverage.py --runner datapath`` and ``--runner
+refresh``, no make target). These runs hit all 28 branch points of
+``bfy_lat_mon`` and every branch point of ``bfy_refresh`` but one. The
+figures under Results were not measured again.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Branch
-     - A test that would reach it
+     - Test
    * - ``bfy_lat_mon`` head age held at its maximum, and a completed
-       latency above 16 bits saturated (lines 137 and 186)
-     - A ``test_lat_mon`` case that keeps one access unfinished for more
-       than 131,071 cycles (the 17-bit age), which also takes its latency
-       past 16 bits
-   * - ``bfy_lat_mon`` ``VIOL_CNT`` saturating (line 218)
-     - A ``test_lat_mon`` case with bound 0 and more than 65,535
-       violations of one requestor
-   * - ``bfy_refresh`` due-to-REF delay saturating at its maximum (line
-       161)
-     - A ``test_refresh`` case whose drain holds a refresh for more than
-       65,535 cycles
+       latency above 16 bits saturated
+     - ``test_lat_mon.monitor_age_and_latency_saturation``, reached
+   * - ``bfy_lat_mon`` ``VIOL_CNT`` saturating
+     - ``test_lat_mon.monitor_violation_count_saturation``, reached
    * - ``bfy_refresh`` REF placed in the cycle in which the next refresh
-       falls due with one refresh owed (line 532)
-     - A ``test_refresh`` case that places the REF of a held refresh in a
-       due cycle
+       falls due with one refresh owed
+     - ``test_refresh.test_ref_in_due_cycle_with_one_owed``, reached
    * - ``bfy_refresh`` a refresh falling due while two are already owed,
-       which the engine does not count (the empty arm at line 537)
-     - A ``test_refresh`` case whose drain lasts longer than twice tREFI
+       which the engine does not count
+     - ``test_refresh.test_refresh_due_with_two_owed`` and
+       ``test_refresh.test_refresh_delay_saturates``, reached only in the
+       cycle in which the checker assertion ``a_queue_bound`` stops the
+       simulation (see below)
+   * - ``bfy_refresh`` due-to-REF delay saturating at its maximum
+     - Missed. ``test_refresh.test_refresh_delay_saturates`` holds a
+       refresh for 66,283 cycles, but ``a_queue_bound`` stops the
+       simulation when the third refresh falls due, long before the delay
+       fills 16 bits. A drain that long always lets further refreshes fall
+       due, because tREFI is at most 65,535 clocks.
+
+Findings of the saturation and refresh queue tests. Each failing test is
+listed in ``dv/known_issues.txt``.
+
+* ``test_lat_mon.monitor_oldest_after_age_saturation`` fails. A read that
+  waits more than 131,071 cycles behind an older read of its requestor is
+  not counted in the cycle in which it becomes the oldest, and its
+  ``MAXLAT`` reads 209 (131,281 cycles less 2^17) instead of the saturated
+  65,535. An oldest access alone saturates correctly.
+* ``test_spec_monitor.test_irq_with_first_excess`` fails. ``irq`` rises 4
+  cycles after the first excess, not 2. The specification has ``VIOL``
+  change 2 cycles after the first excess and ``irq`` high while a ``VIOL``
+  bit and its enable are high, and it gives ``irq`` no latency of its own.
+* ``test_refresh.test_refresh_due_with_two_owed`` and
+  ``test_refresh.test_refresh_delay_saturates`` fail, because the refresh
+  checker's ``a_queue_bound`` stops the simulation when a refresh falls
+  due while two wait. The specification allows that case. It serves at
+  most one refresh held behind a pending one and notes that the case
+  cannot arise while tREFI / 4 cycles is longer than a whole refresh.
+* The specification does not say in which order a REF and a due cycle of
+  the same cycle count. ``test_refresh.test_ref_in_due_cycle_with_one_owed``
+  takes the REF as placed first, so the refresh falling due is held and
+  served, and the design agrees.
+* ``REF_MAX`` is not called saturating in the register table, unlike
+  ``MAXLAT`` and ``VIOL_CNT``. ``test_refresh.test_refresh_delay_saturates``
+  expects the delay to saturate at 65,535. A delay saturated this way is
+  not over ``REF_LIMIT`` at its reset value 0xFFFF, so ``ERR.REF_LATE``
+  would stay clear for a refresh more than 65,535 cycles late. This was
+  found by reasoning, and no test reaches it.
 
 Weaknesses found while the cover points were brought up:
 
