@@ -432,9 +432,9 @@ Port, register and monitor rules from the specification
 
 The modules ``test_spec_axi``, ``test_spec_regs`` and ``test_spec_monitor``
 test the AXI ports, the register map and the latency monitor against the
-interface specification alone. Every expected value comes from the scoreboard, the
-reference model, the register table or the DFI commands seen by the
-testbench, never from a value read back from the design. You run them with
+interface specification alone. Every expected value comes from the
+scoreboard, the reference model, the register table or the DFI commands
+seen by the testbench, never from a value read back from the design. You run them with
 ``python3 dv/run_tests.py -k 'test_spec_*' --no-unit``.
 
 The environment gained three checks for them. The line checker
@@ -543,9 +543,10 @@ map and with ``sw/include/bfy_dmc_regs.h``.
      - Due-to-REF delays on DFI
    * - ``test_spec_monitor.test_read_and_write_exceed_in_one_cycle``
      - A row-miss read and a row-miss write of requestor 6 are measured
-       once, and the same pair is run again with the read bound set to the
-       distance of their start cycles and the write bound to 0, so that
-       both first exceed their bounds in the cycle after the later start.
+       once, and the same pair is run again with the bound of the earlier
+       access set to the distance of their start cycles and the other bound
+       to 0, so that both first exceed their bounds in the cycle after the
+       later start.
        ``VIOL_CNT[6]`` must read 2 and ``VIOL`` only bit 6 (Latency and the
        monitor)
      - Reference model (start and completion cycles, and that the two
@@ -1106,38 +1107,33 @@ Gaps and weaknesses
 -------------------
 
 Missed branch points. The full run under Results missed six branch points.
-Five of them are now reached, as coverage runs of two unit runners alone
-show (``python3 scripts/coverage.py --runner datapath`` and ``--runner
-refresh``, no make target). These runs hit all 28 branch points of
-``bfy_lat_mon`` and every branch point of ``bfy_refresh`` but one. The
-figures under Results were not measured again.
+Coverage runs of two unit runners alone (``python3 scripts/coverage.py
+--runner datapath`` and ``--runner refresh``, no make target) now hit all 28
+branch points of ``bfy_lat_mon`` and every branch point of ``bfy_refresh``
+but one. A second run of the older tests alone on the same builds shows
+where the new ones come from. The three of ``bfy_lat_mon`` (head age held
+at its maximum, a latency saturated to 16 bits, ``VIOL_CNT`` saturating) are
+reached only by the new ``test_lat_mon`` saturation cases. The REF in the
+due cycle of the next refresh is already reached by
+``test_refresh.test_queued_refresh_delay``, and
+``test_refresh.test_ref_in_due_cycle_with_one_owed`` adds no branch point.
+The empty arm for a refresh falling due while two are owed is reached only
+by the two refresh tests that ``a_queue_bound`` stops, in the cycle of the
+stop (see below). The figures under Results were not measured again. This
+one is still missed:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Branch
-     - Test
-   * - ``bfy_lat_mon`` head age held at its maximum, and a completed
-       latency above 16 bits saturated
-     - ``test_lat_mon.monitor_age_and_latency_saturation``, reached
-   * - ``bfy_lat_mon`` ``VIOL_CNT`` saturating
-     - ``test_lat_mon.monitor_violation_count_saturation``, reached
-   * - ``bfy_refresh`` REF placed in the cycle in which the next refresh
-       falls due with one refresh owed
-     - ``test_refresh.test_ref_in_due_cycle_with_one_owed``, reached
-   * - ``bfy_refresh`` a refresh falling due while two are already owed,
-       which the engine does not count
-     - ``test_refresh.test_refresh_due_with_two_owed`` and
-       ``test_refresh.test_refresh_delay_saturates``, reached only in the
-       cycle in which the checker assertion ``a_queue_bound`` stops the
-       simulation (see below)
+     - Why no test reaches it
    * - ``bfy_refresh`` due-to-REF delay saturating at its maximum
-     - Missed. ``test_refresh.test_refresh_delay_saturates`` holds a
-       refresh for 66,283 cycles, but ``a_queue_bound`` stops the
-       simulation when the third refresh falls due, long before the delay
-       fills 16 bits. A drain that long always lets further refreshes fall
-       due, because tREFI is at most 65,535 clocks.
+     - ``test_refresh.test_refresh_delay_saturates`` holds a refresh for
+       66,283 cycles, but ``a_queue_bound`` stops the simulation when the
+       third refresh falls due, long before the delay fills 16 bits. A
+       drain that long always lets further refreshes fall due, because
+       tREFI is at most 65,535 clocks.
 
 Findings of the saturation and refresh queue tests. Each failing test is
 listed in ``dv/known_issues.txt``.

@@ -96,6 +96,7 @@ async def test_read_and_write_exceed_in_one_cycle(dut):
     assert read_excess is not None and read_excess == write_excess, \
         f"stimulus missed: first excess of the read {read_excess}, of the write {write_excess}"
 
+    problems.check(not probe.mismatch_count, probe.report())
     count = await env.read_reg(f"VIOL_CNT[{port}]")
     problems.check(count == 2, f"VIOL_CNT[{port}] reads {count}, expected 2 for a read and a write over their bounds in one cycle")
     viol = await env.read_reg("VIOL")
@@ -137,6 +138,7 @@ async def test_irq_with_first_excess(dut):
     problems.check(irq_high[:1] == [excess + VIOL_DELAY],
                    f"irq rose in cycle {irq_high[0] if irq_high else None}, expected in cycle {excess + VIOL_DELAY}, "
                    f"when VIOL changes 2 cycles after the first excess in cycle {excess}")
+    problems.check(not probe.mismatch_count, probe.report())
     count = await env.read_reg(f"VIOL_CNT[{port}]")
     problems.check(count == 1, f"VIOL_CNT[{port}] reads {count}, expected 1")
 
