@@ -697,8 +697,10 @@ These rules of the area are still not tested at the top level:
 
 * ``MAXLAT`` and ``REF_MAX`` saturation. Each needs an access or a drain
   held for more than 65,535 cycles, and no top-level test drives the design
-  into one. The unit tests ``test_lat_mon.monitor_age_and_latency_saturation``
-  and ``test_refresh.test_refresh_delay_saturates`` cover them.
+  into one. ``test_lat_mon.monitor_age_and_latency_saturation`` tests
+  ``MAXLAT`` saturation at unit level. ``test_refresh.test_refresh_delay_saturates``
+  aims at the saturated due-to-REF delay, but a checker assertion stops it
+  first (see Gaps and weaknesses).
 * ``VIOL_CNT`` saturation. Its time was measured with a test module that
   was run once through ``dv/run_tests.py`` and not kept, and no make target
   measures it. With bound 0 on requestor 0 and 4 KB read and write bursts
