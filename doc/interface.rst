@@ -663,7 +663,9 @@ A refresh that falls due while another is pending is served next, with its
 own delay, and at most one is held this way. Its PREA also waits until
 ``tRFC`` after the previous REF. This never happens while
 ``tREFI`` / 4 cycles is longer than a whole refresh, which every bound
-assumes.
+assumes. A refresh that falls due while one is pending and another is
+held is a configuration error. It is dropped and never placed, and the
+refreshes after it keep their due cycles.
 
 The due-to-REF delay (REF cycle minus due cycle) is kept in ``REF_MAX``. A
 delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``.
