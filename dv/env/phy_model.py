@@ -3,9 +3,13 @@
 The model answers the DFI init and training handshakes, decodes the command
 on every phase, keeps bank state and a sparse data store, takes write data at
 W + tphy_wrlat + tphy_wrdata and returns read data at R + trddata_en +
-tphy_rdlat. It follows CL and CWL from the MRS commands it sees, so a
-controller that changes CL without replaying MRS gets its data at the old
-clock.
+tphy_rdlat. The four DFI latencies and the CL and CWL it was trained for are
+the controller's TPHY_WRLAT, TPHY_WRDATA, TRDDATA_EN, TPHY_RDLAT, MR[0] and
+MR[2] registers, followed through every APB write that ends without PSLVERR
+and back to their reset values on a core reset. A DRAM whose CL or CWL (from
+the MRS commands seen) differs from the programmed MR[0] or MR[2] moves its
+data by the difference, so a controller that changes CL without replaying
+MRS gets its data at the old clock.
 
 API
     DramRank(params, init_delay=20, train_delay=40, name="phy")
@@ -16,6 +20,9 @@ API
         returns (data, mask) of that phase, and handshake(init_start,
         train_start) -> (init_complete, train_done).
         dram_reset() on dfi_reset_n low.
+        register_write(offset, value) for an accepted APB write, and
+        controller_reset() on rst_n low. latency(name) and programmed(m)
+        give the values in force.
         Fault hooks: drop_reads(count=1), delay_reads(clocks, count=1);
         on_fault(clock, bank, row, col_burst) is called for each RD hit.
         read_line(bank, row, col_burst) -> bytes, line(...) for the stored
@@ -29,7 +36,9 @@ API
         event_listeners: f(cycle, name, phase) for signal events (as in
         DfiChecker.event, rises and falls, and "core_reset" when rst_n is
         seen low). dfi_odt high on any phase is an error of the rank. cycle: current cycle number (falling edges of
-        clk since start). start() launches the coroutine.
+        clk since start). start() launches the coroutine. With the first
+        step on a DUT that has the APB port, a watch on pclk starts that
+        passes every accepted write to register_write.
     background_line(bank, row, col_burst) -> 64 bytes never written before
     mr0_cl(value), mr2_cwl(value), mr0_with_cl(value, cl), mr2_with_cwl(value, cwl)
 """
@@ -37,6 +46,9 @@ API
 import hashlib
 
 from .dfi import decode
+from .params import DFI_NAMES, DFI_REGS, DFI_RESET, MR_RESET
+from .regs import MR_BASE
+from .regs import offset as register_offset
 
 LINE_BYTES = 64
 
@@ -100,14 +112,11 @@ class DramRank:
         self.params = params
         self.init_delay = init_delay
         self.train_delay = train_delay
-        self.tphy_rdlat = params.tphy_rdlat
-        self.tphy_wrdata = params.tphy_wrdata
 
-        # Fixed PHY pipeline delays, trained once against the programmed CL and the DRAM's CWL.
-        # The write side uses MR2, because a set may hold a larger CWL register value than MR2
-        # encodes, to keep tphy_wrlat + tphy_wrdata at or below it.
-        self.read_offset = params.trddata_en + params.tphy_rdlat - params.CL
-        self.write_offset = params.tphy_wrlat + params.tphy_wrdata - mr2_cwl(params.mr[2])
+        # Controller registers the PHY is trained to, as programmed by the set
+        self.registers = {name: params.dfi[name] for name in DFI_NAMES}
+        self.registers.update(mr0=params.mr[0], mr2=params.mr[2])
+        self.register_writes = 0
 
         self.mr = list(params.mr)
         self.storage = {}
@@ -137,6 +146,43 @@ class DramRank:
         self.rddata_en_expected = set()
         self.wrdata_en_expected = set()
         self.write_in = {}
+
+    # controller registers
+
+    def register_write(self, offset, value):
+        offset &= 0xFFC
+        for name, register in zip(DFI_NAMES, DFI_REGS):
+            if offset == register_offset(register):
+                self.registers[name] = value
+                self.register_writes += 1
+        if offset in (MR_BASE, MR_BASE + 8):
+            self.registers["mr0" if offset == MR_BASE else "mr2"] = value
+            self.register_writes += 1
+
+    def controller_reset(self):
+        self.registers = dict(zip(DFI_NAMES, DFI_RESET))
+        self.registers.update(mr0=MR_RESET[0], mr2=MR_RESET[2])
+
+    def latency(self, name):
+        return self.registers[name]
+
+    def programmed(self, m):
+        return self.registers[f"mr{m}"]
+
+    def _shift(self, clock, dram, programmed, what):
+        # The write side compares with MR2, not the CWL register, because a set may hold a larger CWL than MR2 encodes.
+        if dram is None or programmed is None:
+            self._error(clock, f"{what} of the DRAM or of the programmed mode register is not a defined code")
+            return 0
+        return dram - programmed
+
+    @property
+    def tphy_rdlat(self):
+        return self.registers["tphy_rdlat"]
+
+    @property
+    def tphy_wrdata(self):
+        return self.registers["tphy_wrdata"]
 
     @property
     def cl(self):
@@ -216,8 +262,9 @@ class DramRank:
         if row is None:
             self._error(clock, f"RD to idle bank {bank}")
         self.stats["reads"] += 1
+        enable = clock + self.registers["trddata_en"] + self._shift(clock, self.cl, mr0_cl(self.registers["mr0"]), "CL")
         for k in range(4):
-            self.rddata_en_expected.add(clock + self.cl + self.read_offset - self.tphy_rdlat + k)
+            self.rddata_en_expected.add(enable + k)
 
         if self.drop_count:
             self.drop_count -= 1
@@ -225,7 +272,7 @@ class DramRank:
             if self.on_fault:
                 self.on_fault(clock, bank, row, col_burst)
             return
-        first = clock + self.cl + self.read_offset
+        first = enable + self.registers["tphy_rdlat"]
         if self.delay_count:
             self.delay_count -= 1
             self.stats["delayed"] += 1
@@ -243,9 +290,10 @@ class DramRank:
         if row is None:
             self._error(clock, f"WR to idle bank {bank}")
         self.stats["writes"] += 1
-        data_clock = clock + self.cwl + self.write_offset
+        enable = clock + self.registers["tphy_wrlat"] + self._shift(clock, self.cwl, mr2_cwl(self.registers["mr2"]), "CWL")
+        data_clock = enable + self.registers["tphy_wrdata"]
         for k in range(4):
-            self.wrdata_en_expected.add(data_clock - self.tphy_wrdata + k)
+            self.wrdata_en_expected.add(enable + k)
             if data_clock + k in self.write_in:
                 self._error(data_clock + k, "two write bursts on one data clock")
             self.write_in[data_clock + k] = (bank, row, col_burst, k)
@@ -334,6 +382,7 @@ class PhyModel:
         self._train_done = 0
         self._rddata_driven = False
         self._levels_announced = False
+        self._register_watch = None
 
     def prepare(self):
         self.dut.dfi_rddata.value = 0
@@ -349,9 +398,11 @@ class PhyModel:
         return self._task
 
     def stop(self):
-        if self._task is not None:
-            self._task.cancel()
-            self._task = None
+        for task in (self._task, self._register_watch):
+            if task:
+                task.cancel()
+        self._task = None
+        self._register_watch = None
 
     def _event(self, name, phase=0):
         for listener in self.event_listeners:
@@ -379,6 +430,7 @@ class PhyModel:
         # Report the core reset first, because it takes every DFI output to its reset state
         rst_n = int(dut.rst_n.value)
         if not rst_n and last["rst_n"]:
+            self.rank.controller_reset()
             self._event("core_reset")
         last["rst_n"] = rst_n
 
@@ -411,9 +463,32 @@ class PhyModel:
             await FallingEdge(self.clock)
             self.step()
 
+    async def _watch_registers(self):
+        from cocotb.triggers import FallingEdge
+
+        # Sample in the middle of the pclk cycle, where a transfer that completes at the next rising edge is stable
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.pclk)
+            if not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
+                continue
+            if dut.apb_pwrite.value == 1 and dut.apb_pslverr.value == 0:
+                self.rank.register_write(int(dut.apb_paddr.value), int(dut.apb_pwdata.value))
+
+    def _start_register_watch(self):
+        # Start from the first step, because the top-level environment calls step() from its own loop
+        if not hasattr(self.dut, "apb_psel"):
+            self._register_watch = False
+            return
+        import cocotb
+
+        self._register_watch = cocotb.start_soon(self._watch_registers())
+
     def step(self):
         dut = self.dut
         rank = self.rank
+        if self._register_watch is None:
+            self._start_register_watch()
         self.cycle += 1
         cycle = self.cycle
         reset_n, cke, init_start, train_start = self._signals()

@@ -8,6 +8,7 @@ import pytest
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", ".."))
 
 from env import params as param_sets  # noqa: E402
+from env import regs  # noqa: E402
 from env.phy_model import DramRank, PhyModel, background_line, mr0_cl, mr0_with_cl, mr2_cwl, mr2_with_cwl  # noqa: E402
 
 SETS = param_sets.ALL_SETS
@@ -286,3 +287,114 @@ def test_pin_events_and_odt():
     print("dfi_odt high on one phase")
     step(odt=0b0100)
     assert any("dfi_odt" in text for text in rank.errors), rank.report()
+
+
+# New DFI latencies of the reset set, with tphy_wrlat + tphy_wrdata kept at or below CWL
+REWRITES = {
+    "TPHY_WRLAT": {"tphy_wrlat": 11},
+    "TPHY_WRDATA": {"tphy_wrdata": 0},
+    "TRDDATA_EN": {"trddata_en": 23},
+    "TPHY_RDLAT": {"tphy_rdlat": 3},
+    "TRDDATA_EN and TPHY_RDLAT": {"trddata_en": 12, "tphy_rdlat": 14},
+}
+
+
+def rewritten(p, changes):
+    rank = DramRank(p)
+    for name, value in changes.items():
+        register = param_sets.DFI_REGS[param_sets.DFI_NAMES.index(name)]
+        rank.register_write(regs.offset(register) | 2, value)
+    return rank
+
+
+def write_and_read(p, rank):
+    """One WR and one RD to another line, driven at the latencies of p; returns the controller"""
+    ctrl = ScriptedController(p, rank)
+    ctrl.act(0, 1, 7)
+    ctrl.wr(p.tRCD, 1, 3, pattern(4))
+    ctrl.rd(p.tRCD + 16, 1, 5)
+    ctrl.run(60)
+    return ctrl
+
+
+@pytest.mark.parametrize("rewrite", REWRITES)
+def test_latency_rewrite_followed(rewrite):
+    p = param_sets.load("ddr4_2933_jedec")
+    changes = REWRITES[rewrite]
+    new = p.copy(**changes)
+    read_clock = p.tRCD + 16
+
+    print(f"{rewrite}: a stream at the new latencies {changes}")
+    rank = rewritten(p, changes)
+    assert all(rank.latency(name) == getattr(new, name) for name in param_sets.DFI_NAMES)
+    ctrl = write_and_read(new, rank)
+    rank.assert_clean()
+    assert rank.line(1, 7, 3) == pattern(4)
+    assert ctrl.line_at(read_clock + new.trddata_en + new.tphy_rdlat) == background_line(1, 7, 5)
+
+    print(f"{rewrite}: the same stream at the old latencies")
+    rank = rewritten(p, changes)
+    ctrl = write_and_read(p, rank)
+    caught = []
+    if any("dfi_wrdata_en" in text for text in rank.errors):
+        caught.append("write enable")
+    if rank.line(1, 7, 3) != pattern(4):
+        caught.append("write data")
+    if any("dfi_rddata_en" in text for text in rank.errors):
+        caught.append("read enable")
+    if ctrl.line_at(read_clock + p.trddata_en + p.tphy_rdlat) != background_line(1, 7, 5):
+        caught.append("read data")
+    print(f"{rewrite}: caught by {caught}")
+    expected = {
+        "tphy_wrlat": {"write enable", "write data"},
+        "tphy_wrdata": {"write data"},
+        "trddata_en": {"read enable", "read data"},
+        "tphy_rdlat": {"read data"},
+    }
+    assert set(caught) == set().union(*(expected[name] for name in changes)), rank.report()
+
+
+def test_register_reset_and_other_offsets():
+    p = param_sets.load("ddr4_2933_cl22")
+    rank = DramRank(p)
+    assert [rank.latency(name) for name in param_sets.DFI_NAMES] == [15, 3, 20, 8]
+
+    print("writes to other registers change nothing")
+    for name in ("BOUND[0][0]", "TIMING[0]", "MR[1]", "PART[0]"):
+        rank.register_write(regs.offset(name), 0x3F)
+    assert [rank.latency(name) for name in param_sets.DFI_NAMES] == [15, 3, 20, 8]
+    assert rank.programmed(0) == p.mr[0] and rank.programmed(2) == p.mr[2]
+    assert rank.register_writes == 0
+
+    print("a core reset returns the latencies and mode registers to their reset values")
+    rank.controller_reset()
+    assert [rank.latency(name) for name in param_sets.DFI_NAMES] == param_sets.DFI_RESET
+    assert rank.programmed(0) == param_sets.MR_RESET[0] and rank.programmed(2) == param_sets.MR_RESET[2]
+
+
+def test_programmed_cl_moves_with_mr0_write():
+    p = param_sets.load("ddr4_2933_jedec")
+    new = p.copy(CL=p.CL + 1, trddata_en=p.trddata_en + 1, mr=[mr0_with_cl(p.mr[0], p.CL + 1)] + p.mr[1:])
+
+    print("MR[0] and TRDDATA_EN written, MR0 replayed: data at the new TRDDATA_EN")
+    rank = DramRank(p)
+    rank.register_write(regs.offset("MR[0]"), new.mr[0])
+    rank.register_write(regs.offset("TRDDATA_EN"), new.trddata_en)
+    ctrl = ScriptedController(new, rank)
+    ctrl.mrs(0, 0, new.mr[0])
+    ctrl.act(100, 0, 1)
+    ctrl.rd(100 + p.tRCD, 0, 0)
+    ctrl.run(60)
+    rank.assert_clean()
+    assert ctrl.line_at(100 + p.tRCD + new.trddata_en + new.tphy_rdlat) == background_line(0, 1, 0)
+
+    print("the same writes without the MR0 replay: the DRAM keeps the old CL")
+    rank = DramRank(p)
+    rank.register_write(regs.offset("MR[0]"), new.mr[0])
+    rank.register_write(regs.offset("TRDDATA_EN"), new.trddata_en)
+    ctrl = ScriptedController(new, rank)
+    ctrl.act(100, 0, 1)
+    ctrl.rd(100 + p.tRCD, 0, 0)
+    ctrl.run(60)
+    assert any("dfi_rddata_en" in text for text in rank.errors), rank.report()
+    assert ctrl.line_at(100 + p.tRCD + new.trddata_en + new.tphy_rdlat) is None
