@@ -287,14 +287,16 @@ Data, monitor, refresh and resets
        ``test_wdata_path.write_wrlat_max_wrdata0``,
        ``test_wdata_path.write_one_port_tccd_s``,
        ``test_wdata_path.write_tail_then_burst``,
-       ``test_refresh_cases.test_wrdata_zero_without_data`` (3 sets), and
+       ``test_refresh_cases.test_wrdata_zero_without_data`` (3 sets),
+       ``test_spec_phy_timing.test_latency_rewrite`` (6 rewrites), and
        every top-level write
      - ``c_wr_straddle``
      - Data path bench, DRAM model, scoreboard
    * - Read data at trddata_en plus tphy_rdlat, bursts across two cycles
        (Read data)
      - ``test_rdata_path.read_back_to_back``,
-       ``test_rdata_path.read_field_maxima_stream``
+       ``test_rdata_path.read_field_maxima_stream``,
+       ``test_spec_phy_timing.test_latency_rewrite`` (6 rewrites)
      - ``c_rd_straddle``
      - Data path bench, scoreboard
    * - Missing and stray read data, data ignored before initialization
@@ -342,7 +344,8 @@ Data, monitor, refresh and resets
        (Initialization, review case R8)
      - ``test_faults.test_init_start_under_traffic``,
        ``test_bringup.test_reinit_while_drained``,
-       ``test_apb.test_init_start``, ``test_refresh.test_init_rerun``
+       ``test_apb.test_init_start``, ``test_refresh.test_init_rerun``,
+       ``test_spec_phy_timing.test_ctrl_write_crossing``
      - ``c_init_refused``, ``c_reinit``
      - Register model, DFI timing checker
    * - Fixed refresh schedule, drain, PREA and REF placement (Refresh)
@@ -374,7 +377,8 @@ Data, monitor, refresh and resets
        ``test_refresh.test_reseq_mrs_training``,
        ``test_refresh.test_reseq_partition_only``,
        ``test_refresh.test_reseq_during_refresh``,
-       ``test_sched.test_init_and_reseq``
+       ``test_sched.test_init_and_reseq``,
+       ``test_spec_phy_timing.test_ctrl_write_crossing``
      - ``c_mrs_replay``, ``c_part_write``, ``c_part_refused``
      - DFI timing checker, DRAM model (CL), register model
    * - Drain (Drain)
@@ -794,6 +798,62 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
        DFI outputs must hold their reset state, and the next
        initialization, traffic and a refresh must pass the checker.
 
+The PHY model takes its four DFI latencies, and the CL and CWL that its PHY
+is trained for, from the controller's ``TPHY_WRLAT``, ``TPHY_WRDATA``,
+``TRDDATA_EN``, ``TPHY_RDLAT``, ``MR[0]`` and ``MR[2]`` registers. It
+watches the APB port and follows every write that ends without PSLVERR,
+from the middle of the ``pclk`` cycle in which the transfer completes, and
+it returns to the reset values when ``rst_n`` is asserted. These registers
+are drain-only, so no RD or WR with data in flight can see a change. A DRAM
+whose CL or CWL (from the MRS it has seen) differs from the programmed
+``MR[0]`` or ``MR[2]`` moves its data by the difference. Note that a write
+abandoned by an APB reset and still completed in the core is not seen by
+the model. For each rewrite of ``test_latency_rewrite`` below,
+``test_phy_model.test_latency_rewrite_followed`` drives a hand-made stream
+at the old latencies and requires the model to report it, by an enable error
+or by data that the DRAM did not store or that came at another clock.
+
+The specification fixes no cycle for a ``CTRL`` write's effect in the core.
+A write is presented when ``apb_psel`` rises, and the earliest possible
+effect is in that cycle. The core decides whether ``INIT_START`` is
+accepted and answers with PSLVERR when it is not, so it has taken the write
+before the handshake completes, and ``dfi_init_start`` must rise by the
+cycle after the handshake. A write that only clears ``DRAIN_REQ`` has no
+answer that depends on the core, so the reconfiguration PREA has no upper
+limit. Because ``STATUS.RESEQ_BUSY`` is set when ``DRAIN_REQ`` clears, the
+ports must stay closed until the reconfiguration ends, and the test checks
+that instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test (``test_spec_phy_timing``)
+     - What it drives and asserts
+   * - ``test_latency_rewrite`` (6 rewrites)
+     - On the reset set, a drain and then ``TPHY_WRLAT`` 14 to 9,
+       ``TPHY_WRDATA`` 2 to 0, ``TRDDATA_EN`` 19 to 24 or ``TPHY_RDLAT``
+       8 to 3 alone, or the pairs ``TPHY_WRLAT`` 9 with ``TPHY_WRDATA`` 6
+       and ``TRDDATA_EN`` 13 with ``TPHY_RDLAT`` 14 (the read data clock
+       unchanged), with the bounds programmed for the new values. Ports 0,
+       3, 5 and 6 then write whole lines to fresh addresses, read them back
+       and read unwritten lines. From the rewrite on, ``dfi_wrdata_en``,
+       ``dfi_rddata_en`` and the written line on ``dfi_wrdata`` must come at
+       exactly the clocks of the new values, with zero write data and mask
+       on every other clock. The PHY model must run the new values, the
+       read data must match and ``ERR`` must stay clear, so read data taken
+       at the old clock ends in ``RD_MISSING``.
+   * - ``test_ctrl_write_crossing``
+     - On ``short_timing``, the first initialization and a second one while
+       drained, in which ``dfi_init_start`` must rise between the cycle in
+       which the ``CTRL`` write is presented and the cycle after its
+       handshake, and a refused ``INIT_START`` that must not raise it. Then
+       reconfigurations after a ``PART[2]`` write and an ``MR[1]`` write,
+       with a read waiting on every port. The PREA must be at phase 0 and
+       not before the ``CTRL`` write is presented, and no read may be
+       accepted while drained or before tRP after the PREA (tMOD after the
+       last MRS of a replay).
+
 These rules are still not judged by the DFI checker, and you should read
 the named tests as the only evidence for them:
 
@@ -801,13 +861,13 @@ the named tests as the only evidence for them:
   started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
 * Age order across cycles, entry clocks and the class of an access (the
   reference model tests).
-* The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise,
-  which follow a ``CTRL`` write through the APB crossing.
-* DFI data timing, which the PHY model checks from the MR2 CWL and the
-  latencies it was built with. It does not follow a later write of
-  ``TPHY_WRLAT``, ``TPHY_WRDATA``, ``TRDDATA_EN`` or ``TPHY_RDLAT`` alone.
-  Zero write data between bursts is checked only in
-  ``test_refresh_cases.test_wrdata_zero_without_data``.
+* The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise
+  after the ``CTRL`` write that starts them, which the specification does
+  not fix. ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the
+  window described above.
+* Zero write data between bursts, checked only in
+  ``test_refresh_cases.test_wrdata_zero_without_data`` and
+  ``test_spec_phy_timing.test_latency_rewrite``.
 * Whether ``dfi_reset_n`` and ``dfi_cke`` rise on all four phases of their
   cycle, which the specification does not state.
 * A refresh held while a second one falls due. With its default limit the
