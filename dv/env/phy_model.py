@@ -170,7 +170,6 @@ class DramRank:
         return self.registers[f"mr{m}"]
 
     def _shift(self, clock, dram, programmed, what):
-        # The write side compares with MR2, not the CWL register, because a set may hold a larger CWL than MR2 encodes.
         if dram is None or programmed is None:
             self._error(clock, f"{what} of the DRAM or of the programmed mode register is not a defined code")
             return 0
@@ -290,6 +289,8 @@ class DramRank:
         if row is None:
             self._error(clock, f"WR to idle bank {bank}")
         self.stats["writes"] += 1
+
+        # Compare with MR[2], not the CWL register, because a set may hold a larger CWL than MR2 encodes
         enable = clock + self.registers["tphy_wrlat"] + self._shift(clock, self.cwl, mr2_cwl(self.registers["mr2"]), "CWL")
         data_clock = enable + self.registers["tphy_wrdata"]
         for k in range(4):

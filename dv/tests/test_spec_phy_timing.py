@@ -247,7 +247,15 @@ async def test_ctrl_write_crossing(dut):
     apb = ApbWatch(env)
     log = CommandLog(env)
     rises = []
-    env.add_event_listener(lambda cycle, name, phase: rises.append(cycle) if name == "init_start" else None)
+    pins = []
+
+    def on_event(cycle, name, phase):
+        if name == "init_start":
+            rises.append(cycle)
+        elif name in ("reset_n_rise", "cke_rise"):
+            pins.append(f"dfi_{name[:-5]} 0b{int(getattr(dut, 'dfi_' + name[:-5]).value):04b} in cycle {cycle}")
+
+    env.add_event_listener(on_event)
     problems = []
 
     def judge_init(what, since):
@@ -265,6 +273,9 @@ async def test_ctrl_write_crossing(dut):
     count = len(rises)
     await env.bring_up(bounds=bound_table(params))
     judge_init("first initialization", 0)
+
+    # Log the phases only, because the specification gives the cycle of these rises and not their phases
+    env.log.info("rises of the first initialization: %s", ", ".join(pins))
     await run_traffic(env, range(8), 6, seed=901, limit_cycles=10_000)
 
     env.log.info("second initialization while drained")
