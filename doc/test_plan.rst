@@ -813,16 +813,18 @@ the model. For each rewrite of ``test_latency_rewrite`` below,
 at the old latencies and requires the model to report it, by an enable error
 or by data that the DRAM did not store or that came at another clock.
 
-The specification fixes no cycle for a ``CTRL`` write's effect in the core.
-A write is presented when ``apb_psel`` rises, and the earliest possible
-effect is in that cycle. The core decides whether ``INIT_START`` is
-accepted and answers with PSLVERR when it is not, so it has taken the write
-before the handshake completes, and ``dfi_init_start`` must rise by the
-cycle after the handshake. A write that only clears ``DRAIN_REQ`` has no
-answer that depends on the core, so the reconfiguration PREA has no upper
-limit. Because ``STATUS.RESEQ_BUSY`` is set when ``DRAIN_REQ`` clears, the
-ports must stay closed until the reconfiguration ends, and the test checks
-that instead.
+A reconfiguration starts in a cycle ``S`` after the first ``clk`` cycle in
+which ``apb_psel`` is high for the ``CTRL`` write and no later than the
+cycle in which that write completes, and its PREA is in the first cycle from
+``S + 3`` at which every bank allows a PRE (Reconfiguration). With every bank
+idle and no refresh near, the test expects PREA from 4 cycles after the
+write's first cycle to 3 cycles after its handshake. The handshake completes
+at a ``pclk`` edge, which the test places in the cycle of its last ready
+sample or in the next one. For initialization the specification gives no
+such window. The core answers a refused ``INIT_START`` with PSLVERR, so it
+has taken the write before the handshake completes, and the test requires
+``dfi_init_start`` to rise between the write's first cycle and the cycle
+after the handshake.
 
 .. list-table::
    :header-rows: 1
@@ -849,9 +851,9 @@ that instead.
        which the ``CTRL`` write is presented and the cycle after its
        handshake, and a refused ``INIT_START`` that must not raise it. Then
        reconfigurations after a ``PART[2]`` write and an ``MR[1]`` write,
-       with a read waiting on every port. The PREA must be at phase 0 and
-       not before the ``CTRL`` write is presented, and no read may be
-       accepted while drained or before tRP after the PREA (tMOD after the
+       with a read waiting on every port. The PREA must be at phase 0 in
+       the window above, and no read may be accepted while drained or
+       before the end cycle ``F`` (tRP after the PREA, or tMOD after the
        last MRS of a replay).
 
 These rules are still not judged by the DFI checker, and you should read
@@ -861,10 +863,10 @@ the named tests as the only evidence for them:
   started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
 * Age order across cycles, entry clocks and the class of an access (the
   reference model tests).
-* The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise
-  after the ``CTRL`` write that starts them, which the specification does
-  not fix. ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the
-  window described above.
+* The cycle of the ``dfi_init_start`` rise after the ``CTRL`` write, for
+  which the specification gives no window.
+  ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the window
+  described above.
 * Zero write data between bursts, checked only in
   ``test_refresh_cases.test_wrdata_zero_without_data`` and
   ``test_spec_phy_timing.test_latency_rewrite``.

@@ -231,11 +231,14 @@ class ApbWatch:
         return [t for t in self.transfers if t["write"] and t["addr"] == regs.offset("CTRL") and t["presented"] >= since]
 
 
-def crossing_window(transfer):
-    """Cycles the specification allows for a change made by an accepted write"""
-    # The earliest is the cycle in which the write is presented. The core decides the write's response, so it has
-    # taken the write by the handshake, which completes at a pclk edge at most one cycle after the last ready sample.
-    return transfer["presented"], transfer["done"] + 2
+def handshake_cycle(transfer):
+    """Latest cycle of the APB handshake, which completes at a pclk edge after the last ready sample"""
+    return transfer["done"] + 1
+
+
+def wait_end(cycle, wait):
+    """First cycle e with 4 e >= 4 cycle + wait and e >= cycle + 1"""
+    return max(-(-(4 * cycle + wait) // 4), cycle + 1)
 
 
 @cocotb.test()
@@ -263,7 +266,8 @@ async def test_ctrl_write_crossing(dut):
         if len(writes) != 1 or len(rises) != count + 1:
             problems.append(f"{what}: {len(writes)} accepted INIT_START writes and {len(rises) - count} rises")
             return
-        low, high = crossing_window(writes[0])
+        # The core answers a refused INIT_START with PSLVERR, so it has taken the write by the handshake
+        low, high = writes[0]["presented"], handshake_cycle(writes[0]) + 1
         env.log.info("%s: CTRL write presented in cycle %d, last ready in %d, dfi_init_start rises in %d",
                      what, writes[0]["presented"], writes[0]["done"], rises[-1])
         if not low <= rises[-1] <= high:
@@ -314,16 +318,17 @@ async def test_ctrl_write_crossing(dut):
         for task in reads:
             await task
 
+        # Expect PREA in cycle S + 3, where S follows the write's first cycle and comes no later than its handshake
         write = apb.ctrl_writes(since)[-1]
-        low, _ = crossing_window(write)
+        low, high = write["presented"] + 4, handshake_cycle(write) + 3
         prea = [clock for clock, _ in log.of("PREA", since=4 * since)]
         mrs = [clock for clock, _ in log.of("MRS", since=4 * since)]
-        end = -(-(mrs[-1] + params.tMOD) // 4) if mrs else -(-(prea[0] + params.tRP) // 4) if prea else None
-        env.log.info("%s: CTRL write presented in cycle %d, last ready in %d, PREA at clock %s, %d MRS, "
-                     "first AR accepted in cycle %s", what, write["presented"], write["done"], prea[:1], len(mrs),
-                     min(accepted.values(), default=None))
-        if len(prea) != 1 or prea[0] % 4 or prea[0] // 4 < low:
-            problems.append(f"{what}: PREA at clocks {prea}, expected one at phase 0 from cycle {low} on")
+        end = wait_end(mrs[-1] // 4, params.tMOD) if mrs else wait_end(prea[0] // 4, params.tRP) if prea else None
+        env.log.info("%s: CTRL write presented in cycle %d, last ready in %d, PREA at clock %s (window cycles %d to %d), "
+                     "%d MRS, end in cycle %s, first AR accepted in cycle %s", what, write["presented"], write["done"],
+                     prea[:1], low, high, len(mrs), end, min(accepted.values(), default=None))
+        if len(prea) != 1 or prea[0] % 4 or not low <= prea[0] // 4 <= high:
+            problems.append(f"{what}: PREA at clocks {prea}, expected one at phase 0 of a cycle from {low} to {high}")
             continue
         if bool(mrs) != register.startswith("MR"):
             problems.append(f"{what}: {len(mrs)} MRS")
