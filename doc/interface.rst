@@ -171,7 +171,7 @@ outputs are registered.
    * - ``dfi_cke``
      - out
      - 4 x 1
-     - Clock enable
+     - Clock enable, alike on all four phases
    * - ``dfi_odt``
      - out
      - 4 x 1
@@ -179,7 +179,7 @@ outputs are registered.
    * - ``dfi_reset_n``
      - out
      - 4 x 1
-     - DRAM reset, active low
+     - DRAM reset, active low, alike on all four phases
    * - ``dfi_wrdata_en``
      - out
      - 4 x 1
@@ -785,6 +785,13 @@ write.
 *Drain-only* registers may be written only while ``STATUS.DRAINED`` is set,
 or before the first initialization (``STATUS.INIT_DONE`` and
 ``STATUS.INIT_BUSY`` both clear).
+
+A write reaches the core through the APB crossing and takes effect there in
+one ``clk`` cycle, its *core cycle*. No port shows it. It lies after the
+first ``clk`` cycle in which ``apb_psel`` is high for the transfer and no
+later than the cycle of the transfer's completion. Effects that this
+specification times from a write, such as the rise of ``dfi_init_start``
+and the start of a reconfiguration, count from its core cycle.
 
 .. list-table::
    :header-rows: 1
