@@ -915,11 +915,9 @@ cycle in which that write completes, and its PREA is in the first cycle from
 idle and no refresh near, the test expects PREA from 4 cycles after the
 write's first cycle to 3 cycles after its handshake. The handshake completes
 at a ``pclk`` edge, which the test places in the cycle of its last ready
-sample or in the next one. For initialization the specification gives no
-such window. The core answers a refused ``INIT_START`` with PSLVERR, so it
-has taken the write before the handshake completes, and the test requires
-``dfi_init_start`` to rise between the write's first cycle and the cycle
-after the handshake.
+sample or in the next one. For initialization ``dfi_init_start`` rises in
+the cycle after the write's core cycle, so the test requires the rise from
+2 cycles after the write's first cycle to the cycle after its handshake.
 
 .. list-table::
    :header-rows: 1
@@ -942,9 +940,8 @@ after the handshake.
        at the old clock ends in ``RD_MISSING``.
    * - ``test_ctrl_write_crossing``
      - On ``short_timing``, the first initialization and a second one while
-       drained, in which ``dfi_init_start`` must rise between the cycle in
-       which the ``CTRL`` write is presented and the cycle after its
-       handshake, and a refused ``INIT_START`` that must not raise it. Then
+       drained, in which ``dfi_init_start`` must rise in the window above,
+       and a refused ``INIT_START`` that must not raise it. Then
        reconfigurations after a ``PART[2]`` write and an ``MR[1]`` write,
        with a read waiting on every port. The PREA must be at phase 0 in
        the window above, and no read may be accepted while drained or
@@ -958,15 +955,13 @@ the named tests as the only evidence for them:
   started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
 * Age order across cycles, entry clocks and the class of an access (the
   reference model tests).
-* The cycle of the ``dfi_init_start`` rise after the ``CTRL`` write, for
-  which the specification gives no window.
-  ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the window
-  described above.
+* The cycle of the ``dfi_init_start`` rise after the ``CTRL`` write, which
+  follows the write's core cycle. No port shows that cycle, so
+  ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the window the
+  specification gives for it (Registers).
 * Zero write data between bursts, checked only in
   ``test_refresh_cases.test_wrdata_zero_without_data`` and
   ``test_spec_phy_timing.test_latency_rewrite``.
-* Whether ``dfi_reset_n`` and ``dfi_cke`` rise on all four phases of their
-  cycle, which the specification does not state.
 * A refresh held while a second one falls due. With its default limit the
   checker reports any REF after the next due cycle, so a test of that case
   must pass a larger ``ref_limit_cyc``.

@@ -435,6 +435,11 @@ class PhyModel:
             self._event("core_reset")
         last["rst_n"] = rst_n
 
+        # Require reset and CKE alike on all four phases
+        for name, bits in (("dfi_reset_n", reset_n), ("dfi_cke", cke)):
+            if bits not in (0, 0xF):
+                self.rank._error(4 * self.cycle, f"{name} is 0b{bits:04b}, not alike on all four phases")
+
         # Report falls after rises of the same signal, and the reset fall ahead of the CKE fall
         if reset_n and not last["reset_n"]:
             self._event("reset_n_rise", self._first_set(reset_n))

@@ -266,8 +266,8 @@ async def test_ctrl_write_crossing(dut):
         if len(writes) != 1 or len(rises) != count + 1:
             problems.append(f"{what}: {len(writes)} accepted INIT_START writes and {len(rises) - count} rises")
             return
-        # The core answers a refused INIT_START with PSLVERR, so it has taken the write by the handshake
-        low, high = writes[0]["presented"], handshake_cycle(writes[0]) + 1
+        # Expect the rise in the cycle after the core cycle, which follows the first cycle and comes by the handshake
+        low, high = writes[0]["presented"] + 2, handshake_cycle(writes[0]) + 1
         env.log.info("%s: CTRL write presented in cycle %d, last ready in %d, dfi_init_start rises in %d",
                      what, writes[0]["presented"], writes[0]["done"], rises[-1])
         if not low <= rises[-1] <= high:
@@ -278,7 +278,7 @@ async def test_ctrl_write_crossing(dut):
     await env.bring_up(bounds=bound_table(params))
     judge_init("first initialization", 0)
 
-    # Log the phases only, because the specification gives the cycle of these rises and not their phases
+    # Log the phases, which the PHY model requires alike on every phase
     env.log.info("rises of the first initialization: %s", ", ".join(pins))
     await run_traffic(env, range(8), 6, seed=901, limit_cycles=10_000)
 

@@ -288,6 +288,16 @@ def test_pin_events_and_odt():
     step(odt=0b0100)
     assert any("dfi_odt" in text for text in rank.errors), rank.report()
 
+    print("dfi_cke and dfi_reset_n rising on some phases only")
+    step(odt=0)
+    for name, bits in (("reset_n", 0b1100), ("cke", 0b0001)):
+        count = rank.error_count
+        step(**{name: bits})
+        assert rank.error_count == count + 1, rank.report()
+        assert f"dfi_{name} is 0b{bits:04b}" in rank.errors[-1], rank.errors[-1]
+        step(**{name: 0xF})
+        assert rank.error_count == count + 1, rank.report()
+
 
 # New DFI latencies of the reset set, with tphy_wrlat + tphy_wrdata kept at or below CWL
 REWRITES = {
