@@ -37,6 +37,13 @@ API
         A reconfiguration was armed while drained: with mrs true the next
         PREA outside a refresh must be followed by the MRS replay, with mrs
         false by no MRS.
+    release_start(cycle), release_done(cycle)
+        A CTRL write that clears DRAIN_REQ has apb_psel high first in cycle
+        and completes in cycle. The start cycle S of a reconfiguration lies
+        after the first and no later than the second, and its PREA is judged
+        against that window. With the attribute watch_releases set, a
+        reconfiguration PREA without such a write before it is an error,
+        otherwise its cycle is not judged (stats "reconfig_prea_unjudged").
     finish(cycle)
         Checks that no refresh is overdue and no armed reconfiguration or
         MRS replay is left unfinished at the end of the run.
@@ -80,6 +87,8 @@ class DfiChecker:
             "reconfig_wait_extra": None,
             "init_sequences": 0,
             "reconfig_sequences": 0,
+            "reconfig_prea_judged": 0,
+            "reconfig_prea_unjudged": 0,
             "late_phase_checks": 0,
         }
         self.last_clock = None
@@ -90,6 +99,7 @@ class DfiChecker:
         self.cke_level = 0
         self.reset_fall_with_cke = None
         self.armed_reconfig = None
+        self.watch_releases = False
         self._dram_reset()
 
     # state
@@ -115,7 +125,9 @@ class DfiChecker:
         self.reconfig_index = None
         self.reconfig_next_mrs = None
         self.reconfig_expect_mrs = None
-        self.reconfig_busy_until = NEVER
+        self.reconfig_end = NEVER
+        self.reconfig_start_low = None
+        self.release = None
 
         self.init_phase = "reset"
         self.init_start_cycle = None
@@ -158,6 +170,13 @@ class DfiChecker:
 
     def arm_reconfig(self, mrs):
         self.armed_reconfig = bool(mrs)
+
+    def release_start(self, cycle):
+        self.release = [cycle, None]
+
+    def release_done(self, cycle):
+        if self.release is not None and self.release[1] is None:
+            self.release[1] = cycle
 
     @property
     def _limit(self):
@@ -661,9 +680,9 @@ class DfiChecker:
     def _on_prea(self, clock, command):
         # A PREA from the due cycle on is a refresh's when a REF follows it, else a reconfiguration's.
         if self.init_phase == "running" and self._in_hold(clock // 4):
-            self.prea_undecided = (clock, self._refresh_prea_expectation())
+            self.prea_undecided = (clock, self._refresh_prea_expectation(), self._reconfig_prea_window(clock))
         elif self.init_phase == "running":
-            self._start_reconfig(clock)
+            self._start_reconfig(clock, self._reconfig_prea_window(clock))
         for bank in range(16):
             if self.open_row[bank] is not None:
                 self._pre_bank(clock, bank, "PREA")
@@ -671,51 +690,130 @@ class DfiChecker:
                 self.bank_pre[bank] = max(self.bank_pre[bank], clock)
         self.prea_pending = clock
 
-    def _start_reconfig(self, clock):
+    def _start_reconfig(self, clock, window):
         self.reconfig_index = 0
         self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tRP)
         self.reconfig_expect_mrs = self.armed_reconfig
         self.armed_reconfig = None
-        self.reconfig_busy_until = clock + self.params.tRP
+        self.reconfig_end = self._wait_end(clock // 4, self.params.tRP)
+        self.reconfig_start_low = None
+        self._check_reconfig_prea(clock, window)
 
     def _resolve_prea(self, name):
         if self.prea_undecided is None:
             return
-        clock, expectation = self.prea_undecided
+        clock, expectation, window = self.prea_undecided
         self.prea_undecided = None
         if name in ("MRS", "PREA"):
-            self._start_reconfig(clock)
+            self._start_reconfig(clock, window)
         else:
             self._check_refresh_prea(clock, *expectation)
 
+    def _prea_ready(self):
+        """Earliest clock at which every open bank allows a PRE"""
+        ready = NEVER
+        for bank in range(16):
+            if self.open_row[bank] is not None:
+                ready = max([ready] + [earliest for earliest, _ in self._bank_limits(vars(self), "PREA", bank)])
+        return ready
+
     def _refresh_prea_expectation(self):
-        """PREA at phase 0 of the first cycle from max(D + 2, L + 2) at which every bank allows a PRE."""
+        """PREA at phase 0 of the first cycle from max(D + 2, L + 2, F + 3) at which every bank allows a PRE.
+
+        F is the end cycle of the last reconfiguration placed before it,
+        unless its CTRL write shows that it started in cycle D - 1 or later.
+        Returns the clock and F when F + 3 lies past D + 2, else None.
+        """
         p = self.params
         due, _ = self._refresh_window(self.refs_done + 1)
         floor = due + 2
         if self.hold_last_rdwr is not None:
             floor = max(floor, self.hold_last_rdwr // 4 + 2)
-        ready = [4 * floor, self.last_ref + p.tRFC, self.reconfig_busy_until]
-        for bank in range(16):
-            if self.open_row[bank] is not None:
-                ready += [earliest for earliest, _ in self._bank_limits(vars(self), "PREA", bank)]
-        return self._phase0_at_or_after(max(ready)), self.reconfig_busy_until >= 4 * due
+        end = None
+        if self.reconfig_end != NEVER and (self.reconfig_start_low is None or self.reconfig_start_low <= due - 2):
+            end = self.reconfig_end
+            floor = max(floor, end + 3)
+        ready = max(4 * floor, self.last_ref + p.tRFC, self._prea_ready())
+        return self._phase0_at_or_after(ready), end if end is not None and end + 3 > due + 2 else None
 
-    def _check_refresh_prea(self, clock, expected, overlap):
+    def _check_refresh_prea(self, clock, expected, end):
         k = self.refs_done + 1
         due, _ = self._refresh_window(k)
-        self.refresh_overlap = overlap
+        self.refresh_overlap = end is not None
         why = f"due cycle {due}, last drain RD or WR at {self.hold_last_rdwr}, then tRAS, tRTP and write recovery"
 
-        # After a reconfiguration the specification fixes only that the refresh waits for its end.
-        if overlap:
+        # Count the refreshes that waited for the end cycle F of a reconfiguration
+        if end is not None:
             self.stats["refreshes_after_reconfig"] += 1
-            extra = (clock - expected) // 4
+            extra = clock // 4 - end
             self.stats["reconfig_wait_extra"] = max(self.stats["reconfig_wait_extra"] or 0, extra)
-            if clock < expected:
-                self._error(clock, f"refresh {k} PREA at clock {clock}, before {expected} ({why}, the end of a reconfiguration)")
+            if clock != expected:
+                self._error(clock, f"refresh {k} PREA at clock {clock}, expected {expected} ({why}, "
+                                   f"reconfiguration end cycle {end} + 3)")
         elif clock != expected:
             self._error(clock, f"refresh {k} PREA at clock {clock}, expected {expected} ({why})")
+
+    def _reconfig_prea_window(self, clock):
+        """Earliest and latest clock of a reconfiguration PREA from the window of its start cycle S.
+
+        S lies after the first cycle of its CTRL write and no later than
+        the cycle in which that write completes. A refresh due in cycle
+        S + 1 or earlier goes first, so a refresh already pending here
+        bounds S from above and the last refresh placed bounds it from
+        below. A write that has not completed yet leaves the latest clock
+        open, because it then completes after this PREA.
+        """
+        if self.release is None:
+            return None
+        first, done = self.release
+        low, high = first + 1, done
+        pending_due = last_due = None
+        if self.t0_low is not None:
+            due, _ = self._refresh_window(self.refs_done + 1)
+            if clock // 4 >= due:
+                pending_due = due
+                high = due - 2 if high is None else min(high, due - 2)
+            if self.refs_done:
+                last_due, _ = self._refresh_window(self.refs_done)
+                low = max(low, last_due - 1)
+
+        # Name the refresh that the start window puts on the other side
+        order = None
+        if high is not None and low > high:
+            if pending_due is not None and first + 1 > pending_due - 2:
+                order = (f"ahead of refresh {self.refs_done + 1}, due in cycle {pending_due}, though its CTRL write "
+                         f"began in cycle {first}, so the reconfiguration started in cycle {pending_due - 1} or later")
+            else:
+                order = (f"after refresh {self.refs_done}, due in cycle {last_due}, though its CTRL write "
+                         f"completed in cycle {done}, so the reconfiguration started in cycle {last_due - 2} or earlier")
+        ready = self._prea_ready()
+
+        def placed(start):
+            return self._phase0_at_or_after(max(4 * (max(start, self.pending_end) + 3), ready))
+
+        earliest = placed(low)
+        latest = placed(high) if high is not None else None
+        why = (f"CTRL write from cycle {first} to {done}, pending end {self.pending_end if self.pending_end != NEVER else 'none'}, "
+               f"then the PRE limits of every bank")
+        return {"earliest": earliest, "latest": latest, "start_low": low, "order": order, "why": why}
+
+    def _check_reconfig_prea(self, clock, window):
+        if window is None:
+            if self.watch_releases:
+                self._error(clock, "reconfiguration PREA without a CTRL write that cleared DRAIN_REQ before it")
+            else:
+                self.stats["reconfig_prea_unjudged"] += 1
+            return
+        self.release = None
+        self.reconfig_start_low = window["start_low"]
+        self.stats["reconfig_prea_judged"] += 1
+        earliest, latest = window["earliest"], window["latest"]
+        if window["order"]:
+            self._error(clock, f"reconfiguration PREA at clock {clock} {window['order']}")
+        elif earliest == latest and clock != earliest:
+            self._error(clock, f"reconfiguration PREA at clock {clock}, expected {earliest} ({window['why']})")
+        elif clock < earliest or (latest is not None and clock > latest):
+            self._error(clock, f"reconfiguration PREA at clock {clock}, outside clocks {earliest} to {latest} ({window['why']})")
 
     def _on_ref(self, clock, command):
         self._all_idle(clock, "REF")
@@ -810,7 +908,7 @@ class DfiChecker:
             first = "tRP after PREA" if self.reconfig_index == 0 else "tMRD after the MRS before"
             self._error(clock, f"reconfiguration MRS to MR{command['mr']} at clock {clock}, expected {self.reconfig_next_mrs} ({first})")
         self.reconfig_next_mrs = 4 * self._wait_end(clock // 4, self.params.tMRD)
-        self.reconfig_busy_until = clock + self.params.tMOD
+        self.reconfig_end = self._wait_end(clock // 4, self.params.tMOD)
         expected = order[self.reconfig_index]
         value = self.params.mr[expected]
         if expected == 0:

@@ -41,7 +41,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster
 
@@ -102,6 +102,9 @@ class Env:
         self.checker = DfiChecker(params, part=self.part, train_en=train_en, ref_limit_cyc=ref_limit_cyc)
         self.phy.listeners.append(self.checker.feed)
         self.phy.event_listeners.append(self.checker.event)
+        self.checker.watch_releases = True
+        self.drain_req = False
+        self._release_watch = None
 
         self.sb = [PortScoreboard(r, self.part[r], background=background_line) for r in range(NUM_PORTS)]
         self.rank.on_fault = self._read_fault
@@ -222,6 +225,7 @@ class Env:
     async def core_reset(self, cycles=8):
         self.log.info("core reset asserted at cycle %d", self.cycle)
         self.in_reset = True
+        self.drain_req = False
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
         for sb in self.sb:
@@ -244,6 +248,9 @@ class Env:
     async def apb_reset(self, cycles=4, release=True):
         self.log.info("APB reset asserted at cycle %d", self.cycle)
         self.dut.presetn.value = 0
+        if self._release_watch is not None:
+            self._release_watch.cancel()
+            self._release_watch = None
         self.apb._restart()
         self.apb.clear()
         self.apb._idle.set()
@@ -265,7 +272,44 @@ class Env:
     # registers
 
     async def write_reg(self, name, value, expect_error=False):
+        drain = (value >> regs.CTRL_DRAIN_REQ) & 1
+        if name == "CTRL" and self.drain_req and not drain and not expect_error:
+            self._release_watch = cocotb.start_soon(self._time_release())
         await self.apb.write(regs.offset(name), value, error_expected=expect_error)
+        if name == "CTRL" and not expect_error:
+            self.drain_req = bool(drain)
+
+    async def _time_release(self):
+        """Pass the first cycle with apb_psel high and the completion cycle of a CTRL write to the checker"""
+        dut = self.dut
+        address = regs.offset("CTRL")
+
+        # A pclk edge falls in the cycle that ends at the next rising edge of clk.
+        def now():
+            return self.cycle + int(dut.clk.value)
+
+        def ours():
+            return int(dut.apb_psel.value) and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) == address
+
+        # Find the setup phase, which began at the call when the first edge shows the access phase
+        previous = now()
+        while True:
+            await RisingEdge(dut.pclk)
+            await ReadOnly()
+            if ours():
+                break
+            previous = now()
+        self.checker.release_start(previous if int(dut.apb_penable.value) else now())
+
+        # Find the edge that completes the access phase
+        while True:
+            complete = ours() and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+            await RisingEdge(dut.pclk)
+            if complete:
+                break
+            await ReadOnly()
+        self.checker.release_done(now())
+        self._release_watch = None
 
     async def read_reg(self, name, expect_error=False):
         return await self.apb.read(regs.offset(name), error_expected=expect_error)

@@ -738,33 +738,180 @@ def test_requestor_command_gap(set_name):
     assert second > rd
 
 
-def test_refresh_after_reconfiguration():
-    p = param_sets.load("short_timing")
+REPLAY_ORDER = (3, 5, 4, 2, 1, 0)
+
+
+def wait_end(cycle, wait):
+    return max(-(-(4 * cycle + wait) // 4), cycle + 1)
+
+
+def add_reconfig(stream, prea, mrs):
+    """Reconfiguration PREA at clock prea, with or without its MRS replay; returns its end cycle F"""
+    p = stream.p
+    stream.commands.append((prea, command("PREA")))
+    if not mrs:
+        return wait_end(prea // 4, p.tRP)
+    clock = phase0(prea + p.tRP)
+    for m in REPLAY_ORDER:
+        stream.commands.append((clock, command("MRS", mr=m, value=p.mr[m] & ~0x100 if m == 0 else p.mr[m])))
+        last = clock
+        clock = phase0(clock + p.tMRD)
+    return wait_end(last // 4, p.tMOD)
+
+
+def add_refresh(stream, prea):
+    """Refresh PREA at clock prea and its REF; returns the pending end U"""
+    ref = phase0(prea + stream.p.tRP)
+    stream.commands += [(prea, command("PREA")), (ref, command("REF"))]
+    return -(-(ref + stream.p.tRFC) // 4)
+
+
+def add_release(stream, first, done):
+    stream.event(first, lambda checker: checker.release_start(first))
+    stream.event(done, lambda checker: checker.release_done(done))
+    return stream
+
+
+def watching(p):
+    checker = DfiChecker(p, check_arbitration=False)
+    checker.watch_releases = True
+    return checker
+
+
+def reconfig_length(p, mrs):
+    """Cycles from a reconfiguration PREA to its end cycle F"""
+    return add_reconfig(legal(p), 0, mrs)
+
+
+@pytest.mark.parametrize("set_name", SETS)
+@pytest.mark.parametrize("mrs", [True, False])
+def test_refresh_after_reconfiguration(set_name, mrs):
+    p = param_sets.load(set_name)
     due = due_of(legal(p))
-    order = (3, 5, 4, 2, 1, 0)
+    length = reconfig_length(p, mrs)
 
-    def run(reconfig_prea, refresh_prea):
+    def run(end, refresh_cycle):
+        # Place the reconfiguration so that it ends in cycle end, with S known to be 3 cycles before its PREA
         stream = legal(p)
-        stream.commands.append((reconfig_prea, command("PREA")))
-        clock = phase0(reconfig_prea + p.tRP)
-        for m in order:
-            stream.commands.append((clock, command("MRS", mr=m, value=p.mr[m] & ~0x100 if m == 0 else p.mr[m])))
-            last = clock
-            clock = phase0(clock + p.tMRD)
-        end = phase0(last + p.tMOD)
-        prea = refresh_prea(end)
-        stream.commands.append((prea, command("PREA")))
-        stream.commands.append((phase0(prea + p.tRP), command("REF")))
-        return stream.run(finish=due + 200)
+        prea = end - length
+        assert add_reconfig(stream, 4 * prea, mrs) == end
+        add_release(stream, prea - 4, prea - 3)
+        add_refresh(stream, 4 * refresh_cycle)
+        return stream.run(checker=watching(p), finish=due + 300)
 
-    for start in (4 * (due - 3), 4 * (due + 1)):
-        print(f"replay PREA in cycle {start // 4}, due cycle {due}: refresh PREA at the end of the replay and later")
-        checker = run(start, lambda end: max(end, 4 * (due + 2)))
-        expect_clean(checker)
-        assert checker.stats["refreshes_after_reconfig"] == 1 and checker.stats["reconfig_sequences"] == 1
-        expect_clean(run(start, lambda end: max(end, 4 * (due + 2)) + 12))
-        print("refresh PREA one cycle before the replay's tMOD has passed")
-        expect_fault(run(start, lambda end: max(end, 4 * (due + 2)) - 4), "the end of a reconfiguration")
+    print(f"{set_name}, {'MRS' if mrs else 'no MRS'}: F = D, refresh PREA at F + 3, one cycle early and late")
+    checker = run(due, due + 3)
+    expect_clean(checker)
+    assert checker.stats["refreshes_after_reconfig"] == 1 and checker.stats["reconfig_prea_judged"] == 1
+    assert checker.stats["reconfig_sequences"] == int(mrs)
+    expect_fault(run(due, due + 2), "reconfiguration end cycle")
+    expect_fault(run(due, due + 4), "reconfiguration end cycle")
+
+    latest = due + 1 + length
+    print(f"{set_name}, {'MRS' if mrs else 'no MRS'}: S = D - 2, F = D + {latest - due}, refresh PREA at F + 3, one cycle early and late")
+    expect_clean(run(latest, latest + 3))
+    expect_fault(run(latest, latest + 2), "reconfiguration end cycle")
+    expect_fault(run(latest, latest + 4), "reconfiguration end cycle")
+
+    print(f"{set_name}, {'MRS' if mrs else 'no MRS'}: F = D - 1, refresh PREA at D + 2 = F + 3, one cycle early and late")
+    checker = run(due - 1, due + 2)
+    expect_clean(checker)
+    assert checker.stats["refreshes_after_reconfig"] == 0
+    expect_fault(run(due - 1, due + 1), "PREA at clock")
+    expect_fault(run(due - 1, due + 3), "PREA at clock")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+@pytest.mark.parametrize("mrs", [True, False])
+def test_reconfiguration_after_refresh(set_name, mrs):
+    p = param_sets.load(set_name)
+    due = due_of(legal(p))
+
+    def run(done, prea_cycle):
+        # Release from D - 1, so the refresh goes first and the reconfiguration waits for its pending end
+        stream = legal(p)
+        pending_end = add_refresh(stream, 4 * (due + 2))
+        add_release(stream, due - 2, done(pending_end))
+        add_reconfig(stream, 4 * prea_cycle(pending_end), mrs)
+        return stream.run(checker=watching(p), finish=due + 400)
+
+    print(f"{set_name}, {'MRS' if mrs else 'no MRS'}: CTRL write done by U, PREA at U + 3, one cycle early and late")
+    checker = run(lambda end: end, lambda end: end + 3)
+    expect_clean(checker)
+    assert checker.stats["reconfig_prea_judged"] == 1
+    expect_fault(run(lambda end: end, lambda end: end + 2), "expected")
+    expect_fault(run(lambda end: end, lambda end: end + 4), "expected")
+    print(f"{set_name}: CTRL write done in U + 1, PREA at U + 3 or U + 4, not U + 5")
+    expect_clean(run(lambda end: end + 1, lambda end: end + 4))
+    expect_fault(run(lambda end: end + 1, lambda end: end + 5), "outside clocks")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_reconfiguration_prea_window(set_name):
+    p = param_sets.load(set_name)
+    first = legal(p).t0 + 20
+
+    def run(done, prea_cycle, extra=()):
+        stream = add_release(legal(p), first, done)
+        stream.commands += list(extra)
+        add_reconfig(stream, 4 * prea_cycle, False)
+        return stream.run(checker=watching(p), finish=first + 200)
+
+    print(f"{set_name}: CTRL write from cycle {first} to {first + 6}, PREA from its first cycle + 4 to its last + 3")
+    expect_clean(run(first + 6, first + 4))
+    expect_clean(run(first + 6, first + 9))
+    expect_fault(run(first + 6, first + 3), "outside clocks")
+    expect_fault(run(first + 6, first + 10), "outside clocks")
+
+    print(f"{set_name}: PREA before the CTRL write has completed")
+    expect_clean(run(first + 40, first + 20))
+
+    print(f"{set_name}: an open bank holds the PREA to its tRAS")
+    act = 4 * (first + 2) + 1
+    ready = phase0(act + p.tRAS)
+    extra = [(act, command("ACT", 0, row=1))]
+    assert ready > 4 * (first + 4)
+    expect_clean(run(first + 1, ready // 4, extra))
+    expect_fault(run(first + 1, ready // 4 + 1, extra), "expected")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_reconfiguration_order(set_name):
+    p = param_sets.load(set_name)
+    due = due_of(legal(p))
+
+    def ahead(first):
+        # Reconfiguration PREA at S + 3 for the latest S of the write, ahead of the refresh
+        stream = add_release(legal(p), first, first + 1)
+        end = add_reconfig(stream, 4 * (first + 4), False)
+        add_refresh(stream, 4 * max(due + 2, end + 3))
+        return stream.run(checker=watching(p), finish=due + 300)
+
+    def after(first):
+        # Refresh first, then the reconfiguration PREA at U + 3
+        stream = add_release(legal(p), first, first + 1)
+        pending_end = add_refresh(stream, 4 * (due + 2))
+        add_reconfig(stream, 4 * (pending_end + 3), False)
+        return stream.run(checker=watching(p), finish=due + 400)
+
+    print(f"{set_name}: CTRL write done in D - 2, reconfiguration first, and refresh first")
+    expect_clean(ahead(due - 3))
+    expect_fault(after(due - 3), "so the reconfiguration started in cycle")
+    print(f"{set_name}: CTRL write begun in D - 2, refresh first, and reconfiguration first")
+    expect_clean(after(due - 2))
+    expect_fault(ahead(due - 2), "so the reconfiguration started in cycle")
+
+
+def test_reconfiguration_without_release():
+    p = param_sets.load("short_timing")
+    stream = legal(p)
+    add_reconfig(stream, 4 * (stream.t0 + 20), False)
+    print("reconfiguration PREA with no CTRL write reported, to a checker that watches them")
+    expect_fault(stream.run(checker=watching(p)), "without a CTRL write")
+    print("the same PREA to a checker that is not told of CTRL writes")
+    checker = stream.run()
+    expect_clean(checker)
+    assert checker.stats["reconfig_prea_unjudged"] == 1 and checker.stats["reconfig_prea_judged"] == 0
 
 
 def test_core_reset_in_handshake():
