@@ -299,7 +299,8 @@ class Env:
             if ours():
                 break
             previous = now()
-        self.checker.release_start(previous if int(dut.apb_penable.value) else now())
+        first = previous if int(dut.apb_penable.value) else now()
+        self.checker.release_start(first)
 
         # Find the edge that completes the access phase
         while True:
@@ -308,8 +309,10 @@ class Env:
             if complete:
                 break
             await ReadOnly()
-        self.checker.release_done(now())
+        done = now()
+        self.checker.release_done(done)
         self._release_watch = None
+        self.log.info("CTRL write clearing DRAIN_REQ in cycles %d to %d", first, done)
 
     async def read_reg(self, name, expect_error=False):
         return await self.apb.read(regs.offset(name), error_expected=expect_error)
