@@ -385,10 +385,10 @@ Data, monitor, refresh and resets
      - none
      - The test's own PREA predictions from DFI, with the start cycle
        ``S`` read from the refresh engine and checked against the APB
-       write. The DFI timing checker still judges only that such a refresh
-       PREA is not early, and for a refresh due in the end cycle of a
-       reconfiguration without MRS it expects ``D + 2``, so
-       ``test_reseq_refresh_no_mrs`` fails with it today.
+       write. The DFI timing checker places the refresh PREA exactly,
+       with the ``F + 3`` term, and the reconfiguration PREA within the
+       window of its ``CTRL`` write, which is exactly ``U + 3`` when the
+       write completed by ``U``.
    * - Drain (Drain)
      - ``test_faults.test_drain_under_traffic`` (2 sets),
        ``test_corner.test_copy_engine_with_drain``
@@ -664,11 +664,12 @@ DFI timing, initialization and refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The DFI timing checker judges every top-level test from the commands and
-pin edges on DFI alone. The rules below were added to it when the checker
-was compared with the interface specification. Each one has a case in
-``dv/env/tests/test_dfi_checker.py`` that feeds a hand-made command stream
-which breaks it by one clock or one cycle and requires the checker to
-report it, next to a stream at the limit that must pass.
+pin edges on DFI, and the reconfiguration PREA also from the cycles of the
+``CTRL`` write that the environment reports. The rules below were added to
+it when the checker was compared with the interface specification. Each one
+has a case in ``dv/env/tests/test_dfi_checker.py`` that feeds a hand-made
+command stream which breaks it by one clock or one cycle and requires the
+checker to report it, next to a stream at the limit that must pass.
 
 .. list-table::
    :header-rows: 1
@@ -679,16 +680,34 @@ report it, next to a stream at the limit that must pass.
      - Unit test
    * - Refresh PREA placement (Refresh)
      - A refresh PREA is at phase 0 of exactly the first cycle from
-       max(D + 2, L + 2) at which tRAS, tRTP and write recovery of every
-       open bank and tRFC of the previous REF allow it. After a
-       reconfiguration that runs at the due cycle it must not come before
-       the reconfiguration's end (tRP after its PREA, tMOD after its last
-       MRS), and how much later is not checked, because the specification
-       does not fix it. A PREA from the due cycle on counts as the
-       refresh's when a REF follows it and as a reconfiguration's when an
-       MRS or another PREA does.
+       max(D + 2, L + 2, F + 3) at which tRAS, tRTP and write recovery of
+       every open bank and tRFC of the previous REF allow it. F is the end
+       cycle of the last reconfiguration placed before it, taken by the
+       wait rule from tRP after its PREA or tMOD after its last MRS. The
+       term is left out when the ``CTRL`` write shows that this
+       reconfiguration started in cycle D - 1 or later. A PREA from the due
+       cycle on counts as the refresh's when a REF follows it and as a
+       reconfiguration's when an MRS or another PREA does.
      - ``test_refresh_prea_placement`` (3 sets),
-       ``test_refresh_after_reconfiguration``
+       ``test_refresh_after_reconfiguration`` (3 sets, with and without
+       MRS)
+   * - Reconfiguration PREA placement (Reconfiguration)
+     - The environment reports every ``CTRL`` write that clears
+       ``DRAIN_REQ`` with the first cycle in which ``apb_psel`` is high and
+       the cycle in which the write completes, and S lies after the first
+       and no later than the second. The PREA must lie between the
+       placements that the earliest and the latest S give, each at phase 0
+       of the first cycle from max(S, U) + 3 at which every bank allows a
+       PRE. When the write completed by U, that is exactly U + 3. A write
+       that has not completed at the PREA leaves the latest placement open.
+       A refresh pending at the PREA limits S to D - 2 and the last
+       refresh placed limits it to D - 1 or later, so a reconfiguration on
+       the wrong side of a refresh is reported. A reconfiguration PREA
+       without a reported write is an error in the top-level environment.
+     - ``test_reconfiguration_after_refresh`` (3 sets, with and without
+       MRS), ``test_reconfiguration_prea_window`` (3 sets),
+       ``test_reconfiguration_order`` (3 sets),
+       ``test_reconfiguration_without_release``
    * - Drain (Refresh)
      - From the due cycle to the REF, each requestor places at most one RD
        or WR, because only an access that started before the due cycle may
@@ -813,8 +832,12 @@ the named tests as the only evidence for them:
   started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
 * Age order across cycles, entry clocks and the class of an access (the
   reference model tests).
-* The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise,
-  which follow a ``CTRL`` write through the APB crossing.
+* The cycle of the ``dfi_init_start`` rise, which follows a ``CTRL`` write
+  through the APB crossing.
+* The cycle of a reconfiguration PREA, beyond the window of its ``CTRL``
+  write. The scheduler unit testbench has no APB port, so there the checker
+  does not judge this cycle at all and counts it in
+  ``reconfig_prea_unjudged``.
 * DFI data timing, which the PHY model checks from the MR2 CWL and the
   latencies it was built with. It does not follow a later write of
   ``TPHY_WRLAT``, ``TPHY_WRDATA``, ``TRDDATA_EN`` or ``TPHY_RDLAT`` alone.
