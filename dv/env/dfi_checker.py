@@ -38,12 +38,13 @@ API
         PREA outside a refresh must be followed by the MRS replay, with mrs
         false by no MRS.
     release_start(cycle), release_done(cycle)
-        A CTRL write that clears DRAIN_REQ has apb_psel high first in cycle
-        and completes in cycle. The start cycle S of a reconfiguration lies
-        after the first and no later than the second, and its PREA is judged
-        against that window. With the attribute watch_releases set, a
-        reconfiguration PREA without such a write before it is an error,
-        otherwise its cycle is not judged (stats "reconfig_prea_unjudged").
+        The first cycle in which apb_psel is high for a CTRL write that
+        clears DRAIN_REQ, and the cycle in which that write completes. The
+        start cycle S of a reconfiguration lies after the first and no later
+        than the second, and its PREA is judged against that window. With
+        the attribute watch_releases set, a reconfiguration PREA without
+        such a write before it is an error, otherwise its cycle is not
+        judged (stats "reconfig_prea_unjudged").
     finish(cycle)
         Checks that no refresh is overdue and no armed reconfiguration or
         MRS replay is left unfinished at the end of the run.

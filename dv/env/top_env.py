@@ -12,6 +12,9 @@ API
     await env.start()                      clocks, monitor, both resets
     await env.bring_up(bounds=None)        program the set, INIT_START, wait INIT_DONE
     await env.write_reg(name, value, expect_error=False)
+        A CTRL write that clears DRAIN_REQ also passes its first and its
+        completion cycle to the checker, which places reconfiguration PREAs
+        from them.
     await env.write_drain_only(name, value, expect_error=False)
         Drain-only registers while drained: waits until no refresh falls
         due soon, because STATUS.DRAINED is clear while one is pending.
