@@ -1274,6 +1274,16 @@ Weaknesses found while the cover points were brought up:
   same requestor is not followed. ``c_core_reset_busy`` counts AXI bursts
   outstanding, not DRAM commands in flight.
 
+A refresh that falls due during a reconfiguration can stay pending longer
+than ``P`` after its due cycle ``D``, and the DFI checker leaves such a
+refresh out of its pending-time limit. By reasoning, the latency bound still
+holds: the ports open only in the reconfiguration's end cycle ``F``, so an
+access that meets this refresh starts at ``F`` or later and sees it like a
+refresh due in ``F + 1`` with nothing to drain. The next refresh still falls
+due ``tREFI`` div 4 cycles after ``D``, so the access cannot meet it while
+``F - D`` is shorter than the drain part of ``P``. Neither the bound
+calculator nor a test checks that condition.
+
 ``ERR.REF_LATE``, a second refresh falling due while one is pending, and
 initialization with ``CTRL.TRAIN_EN`` clear are tested at the top level by
 ``test_spec_dfi`` (see DFI timing, initialization and refresh). The power-up test at
