@@ -105,7 +105,6 @@ class DfiChecker:
         self.bg_act = [NEVER] * 4
         self.bg_rdwr = [NEVER] * 4
         self.bg_wr = [NEVER] * 4
-        self.last_rdwr = NEVER
         self.last_rd = NEVER
         self.last_ref = NEVER
         self.last_mrs = NEVER
@@ -566,8 +565,12 @@ class DfiChecker:
             state["open_row"][bank] = None
             state["bank_pre"][bank] = clock
         elif name == "PREA":
-            state["open_row"] = [None] * 16
-            state["bank_pre"] = [max(value, clock) for value in state["bank_pre"]]
+            for index in range(16):
+                if state["open_row"][index] is not None:
+                    state["bank_pre"][index] = clock
+                else:
+                    state["bank_pre"][index] = max(state["bank_pre"][index], clock)
+                state["open_row"][index] = None
             state["prea_pending"] = clock
         elif name == "REF":
             state["last_ref"] = clock
@@ -575,6 +578,8 @@ class DfiChecker:
         elif name == "MRS":
             state["last_mrs"] = clock
             state["prea_pending"] = None
+            if command["mr"] == 0 and (command["value"] >> 8) & 1:
+                state["mr0_dll_reset"] = clock
         elif name == "ZQCL":
             state["last_zqcl"] = clock
 
@@ -603,28 +608,16 @@ class DfiChecker:
         for earliest, what in self._bank_limits(vars(self), name, bank):
             self._need(clock, earliest, what)
 
-    def _pre_bank(self, clock, bank, name):
-        self._check_bank_limits(clock, name, bank)
-        self.open_row[bank] = None
-        self.bank_pre[bank] = clock
-
     def _on_act(self, clock, command):
         bank = command["bank"]
-        group = bank >> 2
         if self.open_row[bank] is not None:
             self._error(clock, f"ACT to bank {bank}, which holds row {self.open_row[bank]}")
         if self.closed_row[bank] is not None and command["row"] == self.closed_row[bank]:
             self._error(clock, f"ACT to bank {bank} opens row {command['row']} again, which the PRE before it closed (open-row policy)")
         self._check_bank_limits(clock, "ACT", bank)
         self._check_refresh_drain(clock, command)
-
-        self.open_row[bank] = command["row"]
         self.closed_row[bank] = None
-        self.bank_act[bank] = clock
-        self.bank_rd[bank] = NEVER
-        self.bank_wr[bank] = NEVER
-        self.bg_act[group] = clock
-        self.act_history = (self.act_history + [clock])[-4:]
+        self._apply(vars(self), clock, command)
 
     def _column(self, clock, command):
         name = command["cmd"]
@@ -632,31 +625,20 @@ class DfiChecker:
         if self.open_row[bank] is None:
             self._error(clock, f"{name} to idle bank {bank}")
         self._check_bank_limits(clock, name, bank)
-        return bank, bank >> 2
-
-    def _on_rd(self, clock, command):
-        bank, group = self._column(clock, command)
         self._check_refresh_drain(clock, command)
-        self.bank_rd[bank] = clock
-        self.bg_rdwr[group] = clock
-        self.last_rdwr = clock
-        self.last_rd = clock
+        self._apply(vars(self), clock, command)
 
-    def _on_wr(self, clock, command):
-        bank, group = self._column(clock, command)
-        self._check_refresh_drain(clock, command)
-        self.bank_wr[bank] = clock
-        self.bg_rdwr[group] = clock
-        self.bg_wr[group] = clock
-        self.last_rdwr = clock
+    _on_rd = _column
+    _on_wr = _column
 
     def _on_pre(self, clock, command):
         bank = command["bank"]
         if self.open_row[bank] is None:
             self._error(clock, f"PRE to idle bank {bank}")
         self._check_refresh_drain(clock, command)
+        self._check_bank_limits(clock, "PRE", bank)
         self.closed_row[bank] = self.open_row[bank]
-        self._pre_bank(clock, bank, "PRE")
+        self._apply(vars(self), clock, command)
 
     def _on_prea(self, clock, command):
         # A PREA from the due cycle on is a refresh's when a REF follows it, else a reconfiguration's.
@@ -666,10 +648,8 @@ class DfiChecker:
             self._start_reconfig(clock)
         for bank in range(16):
             if self.open_row[bank] is not None:
-                self._pre_bank(clock, bank, "PREA")
-            else:
-                self.bank_pre[bank] = max(self.bank_pre[bank], clock)
-        self.prea_pending = clock
+                self._check_bank_limits(clock, "PREA", bank)
+        self._apply(vars(self), clock, command)
 
     def _start_reconfig(self, clock):
         self.reconfig_index = 0
@@ -726,9 +706,8 @@ class DfiChecker:
             expected = self._phase0_at_or_after(self.prea_pending + self.params.tRP)
             if clock != expected:
                 self._error(clock, f"REF at clock {clock}, expected the first phase 0 after PREA + tRP, {expected}")
-        self.prea_pending = None
         self.reconfig_index = None
-        self.last_ref = clock
+        self._apply(vars(self), clock, command)
         self.stats["refreshes"] += 1
         self.stats["hold_rdwr_max"] = max(self.stats["hold_rdwr_max"], len(self.hold_owners))
         self.hold_owners = set()
@@ -792,10 +771,7 @@ class DfiChecker:
         self._precharge_done(clock, "MRS")
         if self.init_phase == "running":
             self._check_reconfig_mrs(clock, command)
-        self.last_mrs = clock
-        self.prea_pending = None
-        if command["mr"] == 0 and (command["value"] >> 8) & 1:
-            self.mr0_dll_reset = clock
+        self._apply(vars(self), clock, command)
 
     def _check_reconfig_mrs(self, clock, command):
         order = [m for m in INIT_MR_ORDER if not (m == 6 and self.train_en)]
@@ -829,4 +805,4 @@ class DfiChecker:
         # The initialization step has already moved a run without training on to running.
         if self.init_phase == "running" and clock != self.zqcl_clock:
             self._error(clock, "ZQCL outside initialization")
-        self.last_zqcl = clock
+        self._apply(vars(self), clock, command)
