@@ -81,6 +81,7 @@ class DfiChecker:
             "init_sequences": 0,
             "reconfig_sequences": 0,
             "late_phase_checks": 0,
+            "age_order_checks": 0,
         }
         self.last_clock = None
 
@@ -138,9 +139,12 @@ class DfiChecker:
         self.prea_undecided = None
         self.pending_end = NEVER
         self.request_cycle = [NEVER] * 8
+        self.request_last = [None] * 8
+        self.maintenance_clock = NEVER
 
         self.cycle = None
         self.cycle_commands = []
+        self.cycle_entries = {}
         self.cycle_kinds = set()
         self.snapshot = None
 
@@ -151,6 +155,7 @@ class DfiChecker:
         self.part = list(part)
         self.closed_row = [None] * 16
         self.request_cycle = [NEVER] * 8
+        self.request_last = [None] * 8
 
     def set_train_en(self, flag):
         self.train_en = flag
@@ -380,17 +385,22 @@ class DfiChecker:
         self._check_reconfig_end(clock, name)
         self._check_init_step(clock, command)
         self._check_quiet_periods(clock, name)
+        entry = None
         if "bank" in command and name in FIFO_KINDS:
             self._check_owner(clock, command)
             self._check_cycle_share(clock, name)
             if self.check_arbitration:
+                entry = self._entry_bounds(command)
                 self._check_requestor_gap(clock, command)
             if self.check_arbitration and self.init_phase == "running" and not (name in ("ACT", "PRE") and self._in_hold(cycle)):
-                self._check_phase(clock, command)
+                self._check_phase(clock, command, entry)
+        elif name in MAINTENANCE:
+            self.maintenance_clock = clock
 
         handler = getattr(self, "_on_" + name.lower())
         handler(clock, command)
         self.cycle_commands.append((clock, command))
+        self.cycle_entries[clock] = entry
 
     def _owner(self, command):
         owners = [r for r, mask in enumerate(self.part) if (mask >> command["bank"]) & 1]
@@ -500,6 +510,7 @@ class DfiChecker:
     def _new_cycle(self, cycle):
         self.cycle = cycle
         self.cycle_commands = []
+        self.cycle_entries = {}
         self.cycle_kinds = set()
         self.snapshot = {field: list(value) if isinstance(value, list) else value
                          for field, value in ((field, getattr(self, field)) for field in TIMING_FIELDS)}
@@ -522,9 +533,41 @@ class DfiChecker:
             self._error(clock, f"{command['cmd']} of requestor {owner} in cycle {cycle}, "
                                f"its previous command was in cycle {self.request_cycle[owner]}")
         self.request_cycle[owner] = cycle
+        self.request_last[owner] = (clock, command["cmd"], command["bank"])
 
-    def _check_phase(self, clock, command):
-        """A FIFO command takes the earliest free phase of its cycle at which it is legal."""
+    def _entry_bounds(self, command):
+        """(requestor, lowest entry clock, exact entry clock or None) of a FIFO command, from the FIFO entry rules
+
+        The entry clock is exact for an ACT after its requestor's PRE to the same bank, and for a RD or WR
+        after its requestor's ACT to the same bank, because both commands then serve one access. A
+        refresh or reconfiguration in between makes it a lower bound only.
+        """
+        owner = command.get("req")
+        if owner is None:
+            owner = self._owner(command)
+        if owner is None:
+            return None
+        name = command["cmd"]
+        bank = command["bank"]
+        lowest = max([4 * (self.request_cycle[owner] + 2)] + [earliest for earliest, _ in self._entry_limits(name, bank)])
+        previous = self.request_last[owner]
+        exact = None
+        if previous is not None and previous[0] > self.maintenance_clock and previous[2] == bank and (
+                (name == "ACT" and previous[1] == "PRE") or (name in ("RD", "WR") and previous[1] == "ACT")):
+            exact = lowest
+        return owner, lowest, exact
+
+    def _entry_limits(self, name, bank):
+        p = self.params
+        if name == "ACT":
+            return [(self.bank_pre[bank] + p.tRP, "PRE"), (self.bank_act[bank] + p.tRC, "ACT"), (self.last_ref + p.tRFC, "REF")]
+        if name in ("RD", "WR"):
+            return [(self.bank_act[bank] + p.tRCD, "ACT")]
+        return [(self.bank_act[bank] + p.tRAS, "ACT"), (self.bank_rd[bank] + p.tRTP, "RD"),
+                (self.bank_wr[bank] + p.CWL + 4 + p.tWR, "WR")]
+
+    def _check_phase(self, clock, command, entry=None):
+        """A FIFO command takes the earliest phase of its cycle at which it is legal and which no older candidate took."""
         phase = clock % 4
         if not phase:
             return
@@ -534,6 +577,21 @@ class DfiChecker:
             if free not in taken and self._legal_at(free, command["cmd"], command["bank"]):
                 self._error(clock, f"{command['cmd']} bank {command['bank']} placed at phase {phase}, "
                                    f"but it was legal at the free phase {free % 4}")
+                return
+
+        # A phase taken by a provably younger candidate was free for this one
+        if entry is None or entry[2] is None:
+            return
+        owner, _, exact = entry
+        for when, other in self.cycle_commands:
+            other_entry = self.cycle_entries.get(when)
+            if when < clock - phase or other_entry is None:
+                continue
+            self.stats["age_order_checks"] += 1
+            if (other_entry[1], other_entry[0]) > (exact, owner) and self._legal_at(when, command["cmd"], command["bank"]):
+                self._error(clock, f"{command['cmd']} bank {command['bank']} of requestor {owner} (entry clock {exact}) "
+                                   f"placed at phase {phase}, but it was legal at phase {when % 4}, which the younger "
+                                   f"{other['cmd']} of requestor {other_entry[0]} (entry clock {other_entry[1]} or later) took")
                 return
 
     def _legal_at(self, clock, name, bank):

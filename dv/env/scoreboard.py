@@ -35,8 +35,9 @@ API
     LineChecker(env, ports=range(8))
         Pairs every RD and WR on DFI with the read or write line it serves,
         in stream order, and checks the earliest cycles of the Port stream
-        and Responses sections and the read-return buffer limit. finish()
-        reports lines that never reached DFI.
+        and Responses sections, the read-return buffer limit, and that a RD
+        or WR in a refresh hold serves an access that can have started
+        before the due cycle. finish() reports lines that never reached DFI.
 """
 
 from collections import deque
@@ -280,6 +281,10 @@ RETURN_LINES = 8
 # A read line reserves its return line at stream entry, at least this many cycles before its RD
 RESERVE_TO_RD = 4
 
+# Earliest start of an access, counted from its AR handshake (plus its index in the burst) or its last W beat
+READ_START_DELAY = 3
+WRITE_START_DELAY = 3
+
 
 class _Line:
     def __init__(self, address, location, earliest=None):
@@ -300,6 +305,7 @@ class _PortLines:
         self.read_lines = deque()
         self.write_lines = deque()
         self.held = []
+        self.last_column = None
 
 
 class LineChecker:
@@ -312,7 +318,7 @@ class LineChecker:
         self.open_row = [None] * 16
         self.errors = []
         self.error_count = 0
-        self.stats = {"rd": 0, "wr": 0, "r_beats": 0, "b": 0, "no_access": 0, "return_full": 0}
+        self.stats = {"rd": 0, "wr": 0, "r_beats": 0, "b": 0, "no_access": 0, "return_full": 0, "hold_rdwr": 0}
         env.axi_listeners.append(self.on_axi)
         env.add_listener(self.on_command)
 
@@ -481,6 +487,26 @@ class LineChecker:
                 self._error(cycle, f"port {port}: WR of line 0x{line.address:x} in cycle {cycle}, its data completed in cycle "
                                    f"{line.data_cycle}, earliest {line.data_cycle + WRITE_WR_DELAY}")
             line.completion = (clock + p.tphy_wrlat + p.tphy_wrdata + 3) // 4
+        self._check_hold(port, state, cycle, name, line)
+        state.last_column = cycle
+
+    def _check_hold(self, port, state, cycle, name, line):
+        """A RD or WR between a due cycle and its REF serves an access that started before the due cycle"""
+        due = self.env.next_refresh_due()
+        if due is None or cycle < due or self.env.checker.init_phase != "running":
+            return
+        self.stats["hold_rdwr"] += 1
+        if name == "RD":
+            start = line.earliest - READ_RD_DELAY + READ_START_DELAY
+        elif line.data_cycle is not None:
+            start = line.data_cycle + WRITE_START_DELAY
+        else:
+            return
+        if state.last_column is not None:
+            start = max(start, state.last_column)
+        if start >= due:
+            self._error(cycle, f"port {port}: {name} of line 0x{line.address:x} in cycle {cycle}, in the hold of the refresh due in "
+                               f"cycle {due}, but the access cannot start before cycle {start}")
 
     def finish(self, cycle):
         for port, state in self.state.items():

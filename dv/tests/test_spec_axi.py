@@ -572,7 +572,8 @@ async def test_ready_low_during_reconfiguration(dut):
             tasks.append(cocotb.start_soon(env.axi[port].read(addr + LINE_BYTES, LINE_BYTES)))
         await ClockCycles(dut.clk, 40)
 
-        # Watch the ready outputs from the end of the CTRL write that clears DRAIN_REQ.
+        # Watch the ready outputs from before the CTRL write that clears DRAIN_REQ, because the core
+        # acts on the write several cycles before the APB transfer ends.
         high = []
 
         def watch(cycle):
@@ -580,8 +581,8 @@ async def test_ready_low_during_reconfiguration(dut):
                 high.append(cycle)
 
         since = 4 * env.cycle
-        await env.write_reg("CTRL", env.ctrl_value())
         env.cycle_listeners.append(watch)
+        await env.write_reg("CTRL", env.ctrl_value())
         await env.wait_status(regs.STATUS_RESEQ_BUSY, value=0)
         for task in tasks:
             await task

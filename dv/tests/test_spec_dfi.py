@@ -286,20 +286,21 @@ async def test_ref_limit_and_late(dut):
 
 @cocotb.test()
 async def test_reconfiguration_replay(dut):
-    """MRS replay after a mode register write, none after a partition write, MR6 only without training."""
+    """MRS replay after a mode register write, none after a partition write, no PREA after other timing writes, MR6 only without training."""
     env = await setup(dut, "short_timing", max_cycles=40_000)
     log = CommandLog(env)
     checker = env.checker
     problems = []
 
-    async def reconfigure(what, writes, mrs, params=None):
+    async def reconfigure(what, writes, mrs, params=None, armed=True):
         await env.drain()
         for name, value in writes:
             await env.write_drain_only(name, value)
         if params is not None:
             env.params = params
             checker.set_params(params)
-        checker.arm_reconfig(mrs)
+        if armed:
+            checker.arm_reconfig(mrs)
         since = 4 * env.cycle
         sequences = checker.stats["reconfig_sequences"]
         await env.undrain()
@@ -307,8 +308,8 @@ async def test_reconfiguration_replay(dut):
         mrs_seen = [command["mr"] for _, command in log.of("MRS", since=since)]
         prea = len(log.of("PREA", since=since)) - len(log.of("REF", since=since))
         env.log.info("%s: %d PREA outside refresh, MRS to %s", what, prea, mrs_seen)
-        if prea != 1:
-            problems.append(f"{what}: {prea} PREA outside refresh")
+        if prea != int(armed):
+            problems.append(f"{what}: {prea} PREA outside refresh, expected {int(armed)}")
         expected = [m for m in (3, 6, 5, 4, 2, 1, 0) if not (m == 6 and env.train_en)] if mrs else []
         if mrs_seen != expected:
             problems.append(f"{what}: MRS to {mrs_seen}, expected {expected}")
@@ -321,6 +322,10 @@ async def test_reconfiguration_replay(dut):
     await reconfigure("MR[1] write", [("MR[1]", new.mr[1])], True, params=new)
 
     await reconfigure("PART[0] write with its own mask", [("PART[0]", env.part[0])], False)
+
+    # Timing registers other than CL and CWL arm no reconfiguration
+    await reconfigure("tRCD and tRAS writes with their own values", [("tRCD", env.params.tRCD), ("tRAS", env.params.tRAS)],
+                      False, armed=False)
     await reconfigure("CWL write with its own value", [("CWL", env.params.CWL)], True)
 
     # Without training MR6 is written as well

@@ -115,6 +115,17 @@ def outside_bit(mask):
     return 1 << mask.bit_length() if mask.bit_length() < 32 else None
 
 
+def other_value(name, value):
+    """A legal value of a drain-only register other than value, so that a refused write that lands shows"""
+    if name.startswith("PART"):
+        return 0
+    for flip in (1, 2, 4, 8):
+        candidate = value ^ flip
+        if not candidate & ~regs.FIELDS[name] and candidate >= regs.MINIMUM[name]:
+            return candidate
+    raise ValueError(f"no other legal value of {name} near 0x{value:x}")
+
+
 @cocotb.test()
 async def test_access_rules_before_init(dut):
     """Read-only, unmapped and reserved addresses, fields, minimums, strobes, W1C and W1P before the first initialization, and writes during it."""
@@ -166,11 +177,14 @@ async def test_access_rules_before_init(dut):
             continue
         mask = regs.FIELDS[name]
         reset = regs.RESET[name]
+
+        # Refused values differ from the reset value in every field bit, so that a write that lands anyway shows.
         for bit in (outside_bit(mask), 1 << 31):
             if bit is not None:
-                await check.write(name, reset | bit, True, "bit outside the fields")
+                await check.write(name, (reset ^ mask) | bit, True, "bit outside the fields")
         for strobe in STROBES if name in STROBE_REGISTERS else STROBES[2:3]:
-            await check.write(name, mask, True, f"pstrb 0x{strobe:x}", strobe=strobe)
+            await check.write(name, reset ^ mask, True, f"pstrb 0x{strobe:x}", strobe=strobe)
+        await check.read(name, reset)
         if regs.MINIMUM[name]:
             await check.write(name, regs.MINIMUM[name] - 1, True, "below the minimum")
             await check.read(name, reset)
@@ -240,8 +254,9 @@ async def test_access_rules_before_init(dut):
     await env.write_reg("CTRL", env.ctrl_value(init_start=True))
     await env.wait_status(regs.STATUS_INIT_BUSY, limit=2000)
     await check.write("CTRL", env.ctrl_value(init_start=True), True, "INIT_START while initializing")
-    await check.write("tRCD", env.params.tRCD, True, "drain-only while initializing")
+    await check.write("tRCD", env.params.tRCD + 1, True, "drain-only while initializing")
     await check.write("PART[0]", part[0] | part[1], True, "overlapping, drain-only while initializing")
+    await check.read("tRCD", env.params.tRCD)
     await check.read("ERR", 0)
     await check.read("CTRL", env.ctrl_value())
     await env.wait_status(regs.STATUS_INIT_DONE, limit=20_000)
@@ -310,7 +325,7 @@ async def test_writes_while_running(dut):
     values = {}
     for name in sorted(regs.DRAIN_ONLY, key=regs.offset):
         values[name] = await check.read(name)
-        await check.write(name, values[name], True, "drain-only while running")
+        await check.write(name, other_value(name, values[name]), True, "drain-only while running")
     await check.write("PART[0]", env.part[0] | env.part[1], True, "overlapping, while running")
     await check.write("PART[7]", 0x7, True, "three banks, while running")
     for name, value in values.items():

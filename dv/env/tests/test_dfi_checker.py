@@ -780,3 +780,32 @@ def test_core_reset_in_handshake():
     expect_clean(run([(0, "watch_levels"), (10, "init_start"), (12, "core_reset"), (12, "init_start_fall")]))
     print("dfi_init_start dropped while dfi_init_complete was not seen, without a core reset")
     expect_fault(run([(0, "watch_levels"), (10, "init_start"), (12, "init_start_fall")]), "before dfi_init_complete")
+
+
+@pytest.mark.parametrize("set_name", SETS)
+def test_younger_candidate_takes_no_earlier_phase(set_name):
+    p = param_sets.load(set_name)
+
+    # Requestor 0 reopens bank 0 after its own PRE, so the ACT's entry clock is exact.
+    pre = phase0(p.tRAS)
+    act_entry = max(4 * (pre // 4 + 2), pre + p.tRP, p.tRC)
+
+    def stream(rd_entry, act_first):
+        # Requestor 1 opens bank 4, so that its RD enters at rd_entry.
+        act = phase0(rd_entry - p.tRCD)
+        rd_entry = max(4 * (act // 4 + 2), act + p.tRCD)
+        clock = phase0(max(act_entry, rd_entry, act + p.tRRD_S))
+        stream = (legal(p).add(0, command("ACT", 0, row=1)).add(pre, command("PRE", 0)).add(act, command("ACT", 4, row=1)))
+        first, second = (command("ACT", 0, row=2), command("RD", 4)) if act_first else (command("RD", 4), command("ACT", 0, row=2))
+        return stream.add(clock, first).add(clock + 1, second).run(arbitration=True)
+
+    print(f"{set_name}: ACT entered at clock {act_entry}, RD later, both legal at phase 0, ACT placed first")
+    checker = stream(act_entry + 4, act_first=True)
+    expect_clean(checker)
+    assert checker.stats["age_order_checks"] == 1
+
+    print(f"{set_name}: the same pair with the younger RD at phase 0 and the ACT behind it")
+    expect_fault(stream(act_entry + 4, act_first=False), "which the younger RD of requestor 1")
+
+    print(f"{set_name}: a RD that entered earlier than the ACT may take phase 0")
+    expect_clean(stream(act_entry - 8, act_first=False))

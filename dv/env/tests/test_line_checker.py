@@ -24,9 +24,14 @@ class FakeEnv:
         self.in_reset = False
         self.axi_listeners = []
         self.commands = []
+        self.due = None
+        self.checker = SimpleNamespace(init_phase="running")
 
     def add_listener(self, listener):
         self.commands.append(listener)
+
+    def next_refresh_due(self):
+        return self.due
 
 
 def make():
@@ -160,3 +165,47 @@ def test_error_beat_accepted_into_full_buffer():
     assert buffer.error_count == 0 and buffer.stats["none_beats_full"] == 1
     buffer.check(cycle + 1, 1, 1)
     assert buffer.error_count == 1
+
+
+def test_hold_admits_only_accesses_started_before_due():
+    print("a RD and a WR in a hold, each of an access that can have started before the due cycle")
+    read = unmap(MASK, BANK, 3, 5)
+    write = unmap(MASK, BANK, 3, 9)
+    env, checker = make()
+    env.due = 40
+    checker.on_axi(PORT, "ar", 36, [1, read, 4, 4, INCR])
+    act(checker, 12, BANK, 3)
+    column(checker, 41, "RD", read)
+    assert checker.error_count == 0, checker.report()
+    env, checker = make()
+    env.due = 40
+    checker.on_axi(PORT, "aw", 30, [2, write, 4, 4, INCR])
+    for beat in range(4):
+        checker.on_axi(PORT, "w", 33 + beat, [0, 0xFFFF, beat == 3])
+    act(checker, 12, BANK, 3)
+    column(checker, 43, "WR", write)
+    assert checker.error_count == 0, checker.report()
+    assert checker.stats["hold_rdwr"] == 1
+
+    print("a RD whose AR came 2 cycles before the due cycle, and a WR whose data completed 3 cycles before it")
+    env, checker = make()
+    env.due = 40
+    checker.on_axi(PORT, "ar", 38, [1, read, 4, 4, INCR])
+    checker.on_axi(PORT, "aw", 30, [2, write, 4, 4, INCR])
+    for beat in range(4):
+        checker.on_axi(PORT, "w", 34 + beat, [0, 0xFFFF, beat == 3])
+    act(checker, 12, BANK, 3)
+    column(checker, 43, "RD", read)
+    column(checker, 45, "WR", write)
+    assert checker.error_count == 2, checker.report()
+    assert all("in the hold of the refresh due in cycle 40" in text for text in checker.errors), checker.report()
+
+    print("a second RD of the port in the hold, whose access started at the first one")
+    env, checker = make()
+    env.due = 40
+    checker.on_axi(PORT, "ar", 10, [1, read, 8, 4, INCR])
+    act(checker, 12, BANK, 3)
+    column(checker, 41, "RD", read)
+    column(checker, 43, "RD", read + 64)
+    assert checker.error_count == 1, checker.report()
+    assert "cannot start before cycle 41" in checker.errors[0], checker.report()
