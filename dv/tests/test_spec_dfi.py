@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles
 from env import params as param_sets
 from env import regs
 from env.address import burst_lines, map_line, owned_banks, owner_of, unmap
+from env.scoreboard import LineChecker
 from env.top_env import Env
 from model.bound_calc import BoundCalculator
 from tb_common import LINE, SEED, CommandLog, bound_table, pattern, run_traffic, setup, wait_until
@@ -153,8 +154,9 @@ async def test_open_row_commands(dut, set_name):
     await ClockCycles(dut.clk, 40)
 
     problems = list(model.problems)
-    env.log.info("accesses by the bank state met: %s, refreshes %d, checker placement checks %d",
-                 model.met, env.checker.refs_done - refs, env.checker.stats["late_phase_checks"])
+    env.log.info("accesses by the bank state met: %s, refreshes %d, checker placement checks %d, %d of them against "
+                 "a candidate of known age", model.met, env.checker.refs_done - refs, env.checker.stats["late_phase_checks"],
+                 env.checker.stats["age_order_checks"])
     if model.left():
         problems.append(f"accesses without their RD or WR on DFI: {model.left()}")
     if min(model.met.values()) < 20:
@@ -205,8 +207,9 @@ async def test_open_row_partitions(dut, partition):
 @cocotb.test()
 @cocotb.parametrize(set_name=param_sets.SETS)
 async def test_refresh_eight_ports(dut, set_name):
-    """Refreshes under traffic of all eight ports: drain, PREA, REF, the pending time P and REF_MAX."""
+    """Refreshes under traffic of all eight ports: drain, PREA, REF, the start of every drained access, the pending time P and REF_MAX."""
     env = await setup(dut, set_name, max_cycles=80_000)
+    lines = LineChecker(env)
     p = env.params
     limit = BoundCalculator(p, env.part).refresh_pending_cycles()
     env.checker.pending_limit_cyc = limit
@@ -237,6 +240,12 @@ async def test_refresh_eight_ports(dut, set_name):
                  stats["pending_max"], limit, stats["hold_rdwr_max"])
     if stats["hold_rdwr_max"] < 2:
         problems.append(f"stimulus: no refresh drained more than {stats['hold_rdwr_max']} RD or WR")
+
+    # Every drained RD or WR must serve an access that can have started before its due cycle
+    lines.finish(env.cycle)
+    env.log.info(lines.report())
+    if lines.error_count:
+        problems.append(lines.report())
     await finish(env, problems)
 
 
