@@ -588,12 +588,16 @@ async def test_ready_low_during_reconfiguration(dut):
             await task
         env.cycle_listeners.remove(watch)
 
-        prea = log.of("PREA", since)
+        # Leave out a refresh PREA, which a REF follows at the first phase 0 after its tRP
+        refs = {clock for clock, _ in log.of("REF", since)}
+        prea = [(clock, command) for clock, command in log.of("PREA", since) if -(-(clock + p.tRP) // 4) * 4 not in refs]
         mrs = log.of("MRS", since)
         if not prea:
             problems.append(f"{name}: no PREA after DRAIN_REQ was cleared")
             continue
-        end = (mrs[-1][0] + p.tMOD) // 4 if mrs else (prea[0][0] + p.tRP) // 4
+
+        # The reconfiguration ends in the first cycle whose phase 0 is at or after the end of its last wait
+        end = -(-(mrs[-1][0] + p.tMOD) // 4) if mrs else -(-(prea[0][0] + p.tRP) // 4)
         env.log.info("%s: PREA at clock %d, %d MRS, reconfiguration over by cycle %d, first ready in cycle %s",
                      name, prea[0][0], len(mrs), end, high[0] if high else None)
         if not high or high[0] < end:
