@@ -427,7 +427,13 @@ with the read or write line it serves, in stream order. It checks the bank,
 row and column of the line, the earliest RD and WR cycle from the port
 stream rules, the earliest R beat and B response from the response rules,
 and that no RD issues while eight earlier read lines still hold the
-read-return buffer. The write-buffer monitor now also fails a W beat of a
+read-return buffer. It also judges every RD and WR that falls between a
+due cycle and its REF. The access it serves cannot have started before
+cycle t + 3 + i for read line i of a burst whose AR was taken in cycle t,
+before 3 cycles after the W beat that completed a write line, or before
+the port's previous RD or WR. When that earliest start is at or after the
+due cycle, the access started inside the pending time and must not drain,
+so the checker reports it. The write-buffer monitor now also fails a W beat of a
 burst without DRAM access that is accepted while all 8 buffer lines are
 taken. ``dv/env/tests/test_spec_tables.py`` reads the register and timing
 tables of the specification and compares them with the testbench register
@@ -486,21 +492,25 @@ map and with ``sw/include/bfy_dmc_regs.h``.
        decides where a burst ends (Bursts and lines)
      - Scoreboard, line checker
    * - ``test_spec_axi.test_ready_low_during_reconfiguration``
-     - Every ready output low while ``STATUS.RESEQ_BUSY`` is set, after a
-       mode register write and after a partition write, with requests
+     - Every ready output low from before the ``CTRL`` write that clears
+       ``DRAIN_REQ`` until the reconfiguration's last wait ends, counted
+       by the wait rule of Initialization from its PREA or last MRS, after
+       a mode register write and after a partition write, with requests
        waiting on every port (Acceptance, Reconfiguration)
      - The test's watch of every ready output, DFI commands
    * - ``test_spec_regs.test_access_rules_before_init``
      - Writes to every read-only register, unmapped words and aliases
        above 0x3FF, address bits 1:0, ``apb_pprot``, bits outside the
-       fields, minimums and strobes of every writable register, W1C and
-       W1P bits, the order of the checks through ``ERR.PART``, PART bank
+       fields, minimums and strobes of every writable register (each
+       refused value differs from the reset value in every field bit and
+       is followed by a read-back), W1C and W1P bits, the order of the checks through ``ERR.PART``, PART bank
        counts, ``irq`` and ``IRQ_STATUS`` against ``ERR_IRQ_EN``, then
        ``INIT_START`` and drain-only writes refused during the first
        initialization (Registers, Interrupt, Initialization)
      - Register table in ``dv/env/regs.py``, DFI timing checker
    * - ``test_spec_regs.test_writes_while_running``
-     - Every drain-only register refused while traffic runs, without
+     - Every drain-only register refused while traffic runs, for a legal
+       value other than its own that is then read back unchanged, without
        ``ERR.PART`` for a bad PART value, other registers accepted, a
        refused ``INIT_START`` refusing the whole ``CTRL`` write, drain-only
        writes accepted while drained, ``STATUS.REF_PENDING`` across two
@@ -574,9 +584,9 @@ feature map cover several of them at unit level.
 
 The table below gives the last run of both modules with
 ``python3 dv/run_tests.py -k 'test_spec_*' --no-unit -j 2``, which no make
-target runs on its own (``make test`` runs them with the rest). The 14 jobs
-took 152 s of wall time on 2 CPUs while layout runs loaded the machine
-(load average about 12), most of it in the 14 bring-ups.
+target runs on its own (``make test`` runs them with the rest). That run
+also ran ``test_spec_dfi``, and its 31 jobs took 307 s of wall time on 2
+workers while a layout run loaded the machine (load average about 13).
 
 .. list-table::
    :header-rows: 1
@@ -613,7 +623,7 @@ took 152 s of wall time on 2 CPUs while layout runs loaded the machine
      - 7,593
      - pass
    * - ``test_spec_regs.test_access_rules_before_init``
-     - 39,606
+     - 42,509
      - pass
    * - ``test_spec_regs.test_writes_while_running``
      - 22,381
@@ -627,6 +637,78 @@ took 152 s of wall time on 2 CPUs while layout runs loaded the machine
    * - ``test_spec_regs.test_ref_limit_and_ref_max``
      - 12,780
      - pass
+
+Probes of these tests
+^^^^^^^^^^^^^^^^^^^^^
+
+The three ``test_spec`` modules were read in full against the
+specification and then probed with six deliberate test bugs. Each bug was
+planted in its own copy of the RTL, never in ``rtl/``, and the copy was
+built without the checker modules of ``rtl/bfy_dmc_sva.f``, so that only
+the tests and the testbench checkers judged it. The table gives the
+outcome of the named tests before and after the changes that the probes
+led to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 25 25
+
+   * - Deliberate test bug
+     - Tests run
+     - Before
+     - After
+   * - ``bfy_regs`` writes ``REF_LIMIT`` and ``BOUND`` on a write refused
+       for its strobes or for bits outside the fields
+     - ``test_spec_regs.test_access_rules_before_init``
+     - Passed, because every refused value equalled the reset value once
+       masked
+     - Fails, ``REF_LIMIT`` and every ``BOUND`` read 0 after the refused
+       writes
+   * - ``bfy_regs`` writes a drain-only register on a write refused only
+       because the controller is not drained
+     - ``test_spec_regs.test_writes_while_running``
+     - Passed, because the refused writes carried the register's own value
+     - Fails, every timing register reads the refused value
+   * - ``bfy_regs`` arms the MRS replay on a write to any timing register
+       under a drain
+     - ``test_spec_dfi.test_reconfiguration_replay``,
+       ``test_spec_regs.test_writes_while_running``
+     - Both passed. No test looked for the absence of a PREA after such a
+       write, and the DFI checker accepts a replay that no test armed.
+     - ``test_reconfiguration_replay`` fails on its new ``tRCD`` and
+       ``tRAS`` case (a PREA and MRS to MR3 to MR0).
+       ``test_writes_while_running`` still passes.
+   * - ``bfy_regs`` opens the ports in the cycle of the resequence start
+       pulse
+     - ``test_spec_axi.test_ready_low_during_reconfiguration``
+     - Failed on the scoreboard (lost read data). The ready watch, which
+       started after the APB write had ended, saw nothing.
+     - Fails in the ready watch as well, which now starts before the
+       ``CTRL`` write
+   * - ``bfy_cmd_gen`` admits into a refresh hold the RD or WR of an
+       access that started in the pending time
+     - ``test_spec_dfi.test_refresh_eight_ports`` (3 sets),
+       ``test_spec_dfi.test_open_row_commands`` (2 sets)
+     - All failed (DFI checker, scoreboard)
+     - All fail, and the line checker, which now runs in
+       ``test_refresh_eight_ports``, reports these RD and WR by their
+       earliest start
+   * - ``bfy_arbiter`` places a younger RD or WR ahead of an older ACT in
+       one cycle (one of the six age orders of its placement table)
+     - ``test_spec_dfi.test_open_row_commands``,
+       ``test_open_row_partitions`` and ``test_refresh_eight_ports``
+       (7 runs)
+     - All 7 passed, because the phase rule took a phase held by any
+       command as not free
+     - 2 of 7 fail on the new age order rule (``partition=mixed``,
+       ``set_name=jedec``). The other 5 still pass.
+
+Reading alone found one more weakness, which was not probed.
+``test_ready_low_during_reconfiguration`` took the end of a
+reconfiguration without MRS as PREA + tRP rounded down to a cycle, one
+cycle before the wait rule of Initialization lets the ports open, and it
+could take a refresh PREA for the reconfiguration's. It now rounds up, as
+the wait rule does, and leaves out a PREA that a REF follows.
 
 These rules of the area are still not tested at the top level:
 
@@ -693,6 +775,17 @@ report it, next to a stream at the limit that must pass.
        constraints, the rank constraints against the commands before that
        phase and the quiet periods of REF, MRS and ZQCL
      - ``test_earliest_free_phase`` (3 sets)
+   * - Age order within a cycle (FIFO entry, Global FIFO arbitration)
+     - A phase taken by a provably younger candidate counts as free for
+       a command placed after it. The checker knows the entry clock of an
+       ACT after its requestor's PRE to the same bank, and of a RD or WR
+       after its requestor's ACT to the same bank, exactly, when no
+       refresh or reconfiguration command lies between them. For every
+       other command it knows a lower bound, from 2 cycles after its
+       requestor's previous command and its own bank's entry constraints.
+       A candidate is provably younger when that lower bound (then the
+       requestor index) is above the exact entry clock.
+     - ``test_younger_candidate_takes_no_earlier_phase`` (3 sets)
    * - One command of each kind per cycle (Global FIFO arbitration)
      - At most one ACT, one RD or WR and one PRE per cycle
      - ``test_one_pre_per_cycle``
@@ -762,7 +855,9 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
    * - ``test_refresh_eight_ports`` (3 sets)
      - Traffic on all eight ports through 8 refreshes (short) or 2
        (jedec, cl22), with P from the bound calculator as the pending
-       limit. At least one hold must drain two or more RD or WR.
+       limit. At least one hold must drain two or more RD or WR, and the
+       line checker must find every drained RD and WR to serve an access
+       that can have started before its due cycle.
    * - ``test_refresh_due_while_pending``
      - A tREFI 5 cycles longer than an idle refresh, so that a drain makes
        the next refresh fall due while one is pending. Its PREA must wait
@@ -773,8 +868,9 @@ checks and compares ``REF_MAX`` with the largest due-to-REF delay on DFI.
        with ``irq`` one below it, and clears on a write of 1.
    * - ``test_reconfiguration_replay``
      - MRS replays after writes to ``MR[1]`` (a new value), ``CWL`` and
-       ``MR[6]`` with training off (MR6 replayed), and a PREA alone after
-       a ``PART`` write
+       ``MR[6]`` with training off (MR6 replayed), a PREA alone after
+       a ``PART`` write, and neither a PREA nor an MRS after writes to
+       ``tRCD`` and ``tRAS`` alone
    * - ``test_reconfiguration_near_refresh``
      - Twelve MRS replays whose drain release is swept from 24 cycles
        before a due cycle to 9 after it, so that the refresh waits for the
@@ -798,9 +894,14 @@ These rules are still not judged by the DFI checker, and you should read
 the named tests as the only evidence for them:
 
 * That the one RD or WR a requestor drains belongs to an access that
-  started before the due cycle (``test_refresh_cases.test_drain_row_hit_after_due``).
-* Age order across cycles, entry clocks and the class of an access (the
-  reference model tests).
+  started before the due cycle. The line checker judges it from a lower
+  bound of the start, in ``test_spec_axi`` and
+  ``test_refresh_eight_ports``, so an access whose earliest start lies
+  before the due cycle but which started later is caught only by
+  ``test_refresh_cases.test_drain_row_hit_after_due``.
+* Age order across cycles, age order within a cycle where neither entry
+  clock is known exactly, and the class of an access (the reference
+  model tests).
 * The cycle of a reconfiguration PREA and of the ``dfi_init_start`` rise,
   which follow a ``CTRL`` write through the APB crossing.
 * DFI data timing, which the PHY model checks from the MR2 CWL and the
@@ -1075,3 +1176,34 @@ initialization with ``CTRL.TRAIN_EN`` clear are tested at the top level by
 the reset values (``test_reset_values``) runs outside CI, and
 ``make coverage`` does not run it. Coverage from a failing test would
 still count, and ``make test`` reports the failure.
+
+Weaknesses found when the ``test_spec`` modules, the line checker, the
+newest DFI checker rules and ``scripts/netlist_check.py`` were read in
+full, and still open:
+
+* The DFI checker accepts a reconfiguration PREA and MRS replay that no
+  test armed, and only ``test_spec_dfi`` arms them. A replay after a write
+  that must not start one is therefore caught only where a test looks for
+  its absence, which ``test_reconfiguration_replay`` now does for ``tRCD``
+  and ``tRAS``. The other timing, DFI timing and mode registers are not
+  each tried, and ``test_writes_while_running`` passes with the third
+  probe above.
+* The age order rule within a cycle applies only where the later command's
+  entry clock is known exactly, so the sixth probe still passes 5 of its 7
+  runs.
+* ``test_spec_regs`` does not read ``PART`` back after a write refused for
+  its strobes, because ``PART`` stays outside the loop over writable
+  registers, and the drain-only writes it makes while drained carry the
+  register's own value, so an accepted write that is dropped goes unseen.
+  ``STATUS`` reads within 12 cycles of a pending-time edge are not judged,
+  and ``irq`` is sampled 8 cycles after the change that should move it.
+  The specification gives no figure for either delay.
+* ``scripts/netlist_check.py`` was read, not run. Its known-output check
+  does not cover ``dfi_wrdata`` and ``dfi_wrdata_mask``, which must be zero
+  on clocks without write data. It holds every input at zero, so it sees
+  the closed state only, for 200 cycles after reset. The top-level test on
+  the netlist counts as passed from its ``results.xml`` even when its
+  process ends with a nonzero exit code, and nothing checks that the
+  netlist was synthesized from the current RTL. The script was left
+  unchanged, because no netlist run could show a stronger check passing on
+  today's netlist.

@@ -11,9 +11,11 @@ API
         limit. The attribute of the same name can be set later.
         check_arbitration: apply the rules of the generators and the
         arbiter, that a FIFO command comes 2 cycles after its requestor's
-        previous one at the earliest and takes the earliest free phase of
-        its cycle at which it is legal. Hand-made timing streams, which
-        place commands at arbitrary clocks, turn them off.
+        previous one at the earliest and takes the earliest phase of its
+        cycle at which it is legal and which no older candidate took. A
+        phase taken by another command counts as taken unless that command
+        is provably younger (see _entry_bounds). Hand-made timing streams,
+        which place commands at arbitrary clocks, turn them off.
     feed(cycle, phase, command)
         One command on DFI at clock 4 cycle + phase. command is a dict as
         made by env.dfi.decode ({"cmd": "RD", "bank": 5, "col": 64, ...}),
