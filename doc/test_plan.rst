@@ -513,9 +513,10 @@ map and with ``sw/include/bfy_dmc_regs.h``.
        value other than its own that is then read back unchanged, without
        ``ERR.PART`` for a bad PART value, other registers accepted, a
        refused ``INIT_START`` refusing the whole ``CTRL`` write, drain-only
-       writes accepted while drained, ``STATUS.REF_PENDING`` across two
-       refreshes, and ``STATUS.DRAINED`` clear while a refresh is pending
-       during a drain (Registers, Refresh, Drain)
+       writes accepted while drained and followed by no PREA or MRS when
+       they do not touch ``CL`` or ``CWL``, ``STATUS.REF_PENDING`` across
+       two refreshes, and ``STATUS.DRAINED`` clear while a refresh is
+       pending during a drain (Registers, Refresh, Reconfiguration, Drain)
      - Register table, DFI timing checker (pending times)
    * - ``test_spec_regs.test_monitor_bounds_per_class``
      - Bounds of 0, tight and unchecked mixed over every requestor and
@@ -587,6 +588,7 @@ The table below gives the last run of both modules with
 target runs on its own (``make test`` runs them with the rest). That run
 also ran ``test_spec_dfi``, and its 31 jobs took 307 s of wall time on 2
 workers while a layout run loaded the machine (load average about 13).
+``test_writes_while_running`` was run again alone after its last change.
 
 .. list-table::
    :header-rows: 1
@@ -626,7 +628,7 @@ workers while a layout run loaded the machine (load average about 13).
      - 42,509
      - pass
    * - ``test_spec_regs.test_writes_while_running``
-     - 22,381
+     - 22,399
      - pass
    * - ``test_spec_regs.test_monitor_bounds_per_class``
      - 14,148
@@ -675,9 +677,10 @@ led to.
        ``test_spec_regs.test_writes_while_running``
      - Both passed. No test looked for the absence of a PREA after such a
        write, and the DFI checker accepts a replay that no test armed.
-     - ``test_reconfiguration_replay`` fails on its new ``tRCD`` and
-       ``tRAS`` case (a PREA and MRS to MR3 to MR0).
-       ``test_writes_while_running`` still passes.
+     - Both fail. ``test_reconfiguration_replay`` sees a PREA and MRS to
+       MR3 to MR0 in its new ``tRCD`` and ``tRAS`` case, and
+       ``test_writes_while_running`` sees them after its drained writes to
+       ``tRCD``, ``tRAS``, ``tFAW``, ``TPHY_RDLAT`` and ``TIMING[20]``.
    * - ``bfy_regs`` opens the ports in the cycle of the resequence start
        pulse
      - ``test_spec_axi.test_ready_low_during_reconfiguration``
@@ -1184,10 +1187,10 @@ full, and still open:
 * The DFI checker accepts a reconfiguration PREA and MRS replay that no
   test armed, and only ``test_spec_dfi`` arms them. A replay after a write
   that must not start one is therefore caught only where a test looks for
-  its absence, which ``test_reconfiguration_replay`` now does for ``tRCD``
-  and ``tRAS``. The other timing, DFI timing and mode registers are not
-  each tried, and ``test_writes_while_running`` passes with the third
-  probe above.
+  its absence, which ``test_reconfiguration_replay`` and
+  ``test_writes_while_running`` now do for ``tRCD``, ``tRAS``, ``tFAW``,
+  ``TPHY_RDLAT`` and ``TIMING[20]``. The other timing and DFI timing
+  registers are not each tried.
 * The age order rule within a cycle applies only where the later command's
   entry clock is known exactly, so the sixth probe still passes 5 of its 7
   runs.

@@ -10,7 +10,7 @@ from env import regs
 from env.address import owned_banks, unmap
 from env.top_env import Env
 from model_common import model_setup, settle
-from tb_common import LINE, SEED, TrafficPort, bound_table, setup, wait_until
+from tb_common import LINE, SEED, CommandLog, TrafficPort, bound_table, setup, wait_until
 
 ERR_PART = 1 << regs.ERR_PART
 ERR_REF_LATE = 1 << regs.ERR_REF_LATE
@@ -315,9 +315,10 @@ async def check_ref_pending(env, check, refreshes, drained=False):
 
 @cocotb.test()
 async def test_writes_while_running(dut):
-    """Drain-only registers refuse writes while traffic runs, other registers take them, a refused INIT_START refuses the whole CTRL write, and STATUS.REF_PENDING and DRAINED follow the pending time."""
+    """Drain-only registers refuse writes while traffic runs, other registers take them, a refused INIT_START refuses the whole CTRL write, STATUS.REF_PENDING and DRAINED follow the pending time, and other timing writes arm no reconfiguration."""
     env = await setup(dut, "ddr4_2933_jedec")
     check = RegisterCheck(env)
+    log = CommandLog(env)
     traffic = [TrafficPort(env, port, random.Random(600 + port), 30, write_rate=0.3).start() for port in (0, 3, 6)]
     await ClockCycles(dut.clk, 100)
 
@@ -362,7 +363,17 @@ async def test_writes_while_running(dut):
         await env.refresh_quiet()
         value = await check.read(name)
         await check.write(name, value, False, "drain-only while drained")
+
+    # None of these registers arms a reconfiguration, so the undrain places no PREA of its own and no MRS
+    since = 4 * env.cycle
     await env.undrain()
+    until = 4 * env.cycle
+    await ClockCycles(dut.clk, 20)
+    refs = {clock for clock, _ in log.of("REF", since)}
+    prea = [clock for clock, _ in log.of("PREA", since) if clock < until and -(-(clock + env.params.tRP) // 4) * 4 not in refs]
+    mrs = [clock for clock, _ in log.of("MRS", since) if clock < until]
+    if prea or mrs:
+        check.problems.append(f"undrain after writes to timing registers other than CL and CWL: PREA at {prea}, MRS at {mrs}")
     traffic = [TrafficPort(env, port, random.Random(610 + port), 10, write_rate=0.3).start() for port in range(8)]
     for port in traffic:
         await port.join()
