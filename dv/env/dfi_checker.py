@@ -581,7 +581,7 @@ class DfiChecker:
                                    f"but it was legal at the free phase {free % 4}")
                 return
 
-        # A phase taken by a provably younger candidate was free for this one
+        # Count a phase taken by a provably younger candidate as free
         if entry is None or entry[2] is None:
             return
         owner, _, exact = entry

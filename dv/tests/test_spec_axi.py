@@ -596,7 +596,7 @@ async def test_ready_low_during_reconfiguration(dut):
             problems.append(f"{name}: no PREA after DRAIN_REQ was cleared")
             continue
 
-        # The reconfiguration ends in the first cycle whose phase 0 is at or after the end of its last wait
+        # Take the reconfiguration's end as the first cycle whose phase 0 is at or after the end of its last wait
         end = -(-(mrs[-1][0] + p.tMOD) // 4) if mrs else -(-(prea[0][0] + p.tRP) // 4)
         env.log.info("%s: PREA at clock %d, %d MRS, reconfiguration over by cycle %d, first ready in cycle %s",
                      name, prea[0][0], len(mrs), end, high[0] if high else None)

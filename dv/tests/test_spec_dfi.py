@@ -241,7 +241,7 @@ async def test_refresh_eight_ports(dut, set_name):
     if stats["hold_rdwr_max"] < 2:
         problems.append(f"stimulus: no refresh drained more than {stats['hold_rdwr_max']} RD or WR")
 
-    # Every drained RD or WR must serve an access that can have started before its due cycle
+    # Require every drained RD or WR to serve an access that can have started before its due cycle
     lines.finish(env.cycle)
     env.log.info(lines.report())
     if lines.error_count:
@@ -332,7 +332,7 @@ async def test_reconfiguration_replay(dut):
 
     await reconfigure("PART[0] write with its own mask", [("PART[0]", env.part[0])], False)
 
-    # Timing registers other than CL and CWL arm no reconfiguration
+    # Check that timing registers other than CL and CWL arm no reconfiguration
     await reconfigure("tRCD and tRAS writes with their own values", [("tRCD", env.params.tRCD), ("tRAS", env.params.tRAS)],
                       False, armed=False)
     await reconfigure("CWL write with its own value", [("CWL", env.params.CWL)], True)

@@ -178,7 +178,7 @@ async def test_access_rules_before_init(dut):
         mask = regs.FIELDS[name]
         reset = regs.RESET[name]
 
-        # Refused values differ from the reset value in every field bit, so that a write that lands anyway shows.
+        # Make every refused value differ from the reset value in each field bit, because a write that lands anyway must show.
         for bit in (outside_bit(mask), 1 << 31):
             if bit is not None:
                 await check.write(name, (reset ^ mask) | bit, True, "bit outside the fields")
@@ -364,7 +364,7 @@ async def test_writes_while_running(dut):
         value = await check.read(name)
         await check.write(name, value, False, "drain-only while drained")
 
-    # None of these registers arms a reconfiguration, so the undrain places no PREA of its own and no MRS
+    # Expect no PREA of the undrain's own and no MRS, because none of these registers arms a reconfiguration
     since = 4 * env.cycle
     await env.undrain()
     until = 4 * env.cycle

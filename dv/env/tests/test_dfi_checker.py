@@ -786,12 +786,12 @@ def test_core_reset_in_handshake():
 def test_younger_candidate_takes_no_earlier_phase(set_name):
     p = param_sets.load(set_name)
 
-    # Requestor 0 reopens bank 0 after its own PRE, so the ACT's entry clock is exact.
+    # Reopen bank 0 after requestor 0's own PRE, which makes the ACT's entry clock exact
     pre = phase0(p.tRAS)
     act_entry = max(4 * (pre // 4 + 2), pre + p.tRP, p.tRC)
 
     def stream(rd_entry, act_first):
-        # Requestor 1 opens bank 4, so that its RD enters at rd_entry.
+        # Open bank 4 for requestor 1, so that its RD enters at rd_entry
         act = phase0(rd_entry - p.tRCD)
         rd_entry = max(4 * (act // 4 + 2), act + p.tRCD)
         clock = phase0(max(act_entry, rd_entry, act + p.tRRD_S))
