@@ -587,7 +587,7 @@ The table below gives the last run of both modules with
 ``python3 dv/run_tests.py -k 'test_spec_*' --no-unit -j 2``, which no make
 target runs on its own (``make test`` runs them with the rest). That run
 also ran ``test_spec_dfi``, and its 31 jobs took 181 s of wall time on 2
-workers while a layout run loaded the machine (load average about 13).
+workers while a layout run loaded the machine (load average 14 to 16).
 
 .. list-table::
    :header-rows: 1
