@@ -11,9 +11,11 @@ API
         limit. The attribute of the same name can be set later.
         check_arbitration: apply the rules of the generators and the
         arbiter, that a FIFO command comes 2 cycles after its requestor's
-        previous one at the earliest and takes the earliest free phase of
-        its cycle at which it is legal. Hand-made timing streams, which
-        place commands at arbitrary clocks, turn them off.
+        previous one at the earliest and takes the earliest phase of its
+        cycle at which it is legal and which no older candidate took. A
+        phase taken by another command counts as taken unless that command
+        is provably younger (see _entry_bounds). Hand-made timing streams,
+        which place commands at arbitrary clocks, turn them off.
     feed(cycle, phase, command)
         One command on DFI at clock 4 cycle + phase. command is a dict as
         made by env.dfi.decode ({"cmd": "RD", "bank": 5, "col": 64, ...}),
@@ -91,6 +93,7 @@ class DfiChecker:
             "reconfig_prea_judged": 0,
             "reconfig_prea_unjudged": 0,
             "late_phase_checks": 0,
+            "age_order_checks": 0,
         }
         self.last_clock = None
 
@@ -116,7 +119,6 @@ class DfiChecker:
         self.bg_act = [NEVER] * 4
         self.bg_rdwr = [NEVER] * 4
         self.bg_wr = [NEVER] * 4
-        self.last_rdwr = NEVER
         self.last_rd = NEVER
         self.last_ref = NEVER
         self.last_mrs = NEVER
@@ -152,9 +154,12 @@ class DfiChecker:
         self.prea_undecided = None
         self.pending_end = NEVER
         self.request_cycle = [NEVER] * 8
+        self.request_last = [None] * 8
+        self.maintenance_clock = NEVER
 
         self.cycle = None
         self.cycle_commands = []
+        self.cycle_entries = {}
         self.cycle_kinds = set()
         self.snapshot = None
 
@@ -165,6 +170,7 @@ class DfiChecker:
         self.part = list(part)
         self.closed_row = [None] * 16
         self.request_cycle = [NEVER] * 8
+        self.request_last = [None] * 8
 
     def set_train_en(self, flag):
         self.train_en = flag
@@ -401,17 +407,22 @@ class DfiChecker:
         self._check_reconfig_end(clock, name)
         self._check_init_step(clock, command)
         self._check_quiet_periods(clock, name)
+        entry = None
         if "bank" in command and name in FIFO_KINDS:
             self._check_owner(clock, command)
             self._check_cycle_share(clock, name)
             if self.check_arbitration:
+                entry = self._entry_bounds(command)
                 self._check_requestor_gap(clock, command)
             if self.check_arbitration and self.init_phase == "running" and not (name in ("ACT", "PRE") and self._in_hold(cycle)):
-                self._check_phase(clock, command)
+                self._check_phase(clock, command, entry)
+        elif name in MAINTENANCE:
+            self.maintenance_clock = clock
 
         handler = getattr(self, "_on_" + name.lower())
         handler(clock, command)
         self.cycle_commands.append((clock, command))
+        self.cycle_entries[clock] = entry
 
     def _owner(self, command):
         owners = [r for r, mask in enumerate(self.part) if (mask >> command["bank"]) & 1]
@@ -521,6 +532,7 @@ class DfiChecker:
     def _new_cycle(self, cycle):
         self.cycle = cycle
         self.cycle_commands = []
+        self.cycle_entries = {}
         self.cycle_kinds = set()
         self.snapshot = {field: list(value) if isinstance(value, list) else value
                          for field, value in ((field, getattr(self, field)) for field in TIMING_FIELDS)}
@@ -543,9 +555,41 @@ class DfiChecker:
             self._error(clock, f"{command['cmd']} of requestor {owner} in cycle {cycle}, "
                                f"its previous command was in cycle {self.request_cycle[owner]}")
         self.request_cycle[owner] = cycle
+        self.request_last[owner] = (clock, command["cmd"], command["bank"])
 
-    def _check_phase(self, clock, command):
-        """A FIFO command takes the earliest free phase of its cycle at which it is legal."""
+    def _entry_bounds(self, command):
+        """(requestor, lowest entry clock, exact entry clock or None) of a FIFO command, from the FIFO entry rules
+
+        The entry clock is exact for an ACT after its requestor's PRE to the same bank, and for a RD or WR
+        after its requestor's ACT to the same bank, because both commands then serve one access. A
+        refresh or reconfiguration in between makes it a lower bound only.
+        """
+        owner = command.get("req")
+        if owner is None:
+            owner = self._owner(command)
+        if owner is None:
+            return None
+        name = command["cmd"]
+        bank = command["bank"]
+        lowest = max([4 * (self.request_cycle[owner] + 2)] + [earliest for earliest, _ in self._entry_limits(name, bank)])
+        previous = self.request_last[owner]
+        exact = None
+        if previous is not None and previous[0] > self.maintenance_clock and previous[2] == bank and (
+                (name == "ACT" and previous[1] == "PRE") or (name in ("RD", "WR") and previous[1] == "ACT")):
+            exact = lowest
+        return owner, lowest, exact
+
+    def _entry_limits(self, name, bank):
+        p = self.params
+        if name == "ACT":
+            return [(self.bank_pre[bank] + p.tRP, "PRE"), (self.bank_act[bank] + p.tRC, "ACT"), (self.last_ref + p.tRFC, "REF")]
+        if name in ("RD", "WR"):
+            return [(self.bank_act[bank] + p.tRCD, "ACT")]
+        return [(self.bank_act[bank] + p.tRAS, "ACT"), (self.bank_rd[bank] + p.tRTP, "RD"),
+                (self.bank_wr[bank] + p.CWL + 4 + p.tWR, "WR")]
+
+    def _check_phase(self, clock, command, entry=None):
+        """A FIFO command takes the earliest phase of its cycle at which it is legal and which no older candidate took."""
         phase = clock % 4
         if not phase:
             return
@@ -555,6 +599,21 @@ class DfiChecker:
             if free not in taken and self._legal_at(free, command["cmd"], command["bank"]):
                 self._error(clock, f"{command['cmd']} bank {command['bank']} placed at phase {phase}, "
                                    f"but it was legal at the free phase {free % 4}")
+                return
+
+        # Count a phase taken by a provably younger candidate as free
+        if entry is None or entry[2] is None:
+            return
+        owner, _, exact = entry
+        for when, other in self.cycle_commands:
+            other_entry = self.cycle_entries.get(when)
+            if when < clock - phase or other_entry is None:
+                continue
+            self.stats["age_order_checks"] += 1
+            if (other_entry[1], other_entry[0]) > (exact, owner) and self._legal_at(when, command["cmd"], command["bank"]):
+                self._error(clock, f"{command['cmd']} bank {command['bank']} of requestor {owner} (entry clock {exact}) "
+                                   f"placed at phase {phase}, but it was legal at phase {when % 4}, which the younger "
+                                   f"{other['cmd']} of requestor {other_entry[0]} (entry clock {other_entry[1]} or later) took")
                 return
 
     def _legal_at(self, clock, name, bank):
@@ -586,8 +645,12 @@ class DfiChecker:
             state["open_row"][bank] = None
             state["bank_pre"][bank] = clock
         elif name == "PREA":
-            state["open_row"] = [None] * 16
-            state["bank_pre"] = [max(value, clock) for value in state["bank_pre"]]
+            for index in range(16):
+                if state["open_row"][index] is not None:
+                    state["bank_pre"][index] = clock
+                else:
+                    state["bank_pre"][index] = max(state["bank_pre"][index], clock)
+                state["open_row"][index] = None
             state["prea_pending"] = clock
         elif name == "REF":
             state["last_ref"] = clock
@@ -595,6 +658,8 @@ class DfiChecker:
         elif name == "MRS":
             state["last_mrs"] = clock
             state["prea_pending"] = None
+            if command["mr"] == 0 and (command["value"] >> 8) & 1:
+                state["mr0_dll_reset"] = clock
         elif name == "ZQCL":
             state["last_zqcl"] = clock
 
@@ -623,28 +688,16 @@ class DfiChecker:
         for earliest, what in self._bank_limits(vars(self), name, bank):
             self._need(clock, earliest, what)
 
-    def _pre_bank(self, clock, bank, name):
-        self._check_bank_limits(clock, name, bank)
-        self.open_row[bank] = None
-        self.bank_pre[bank] = clock
-
     def _on_act(self, clock, command):
         bank = command["bank"]
-        group = bank >> 2
         if self.open_row[bank] is not None:
             self._error(clock, f"ACT to bank {bank}, which holds row {self.open_row[bank]}")
         if self.closed_row[bank] is not None and command["row"] == self.closed_row[bank]:
             self._error(clock, f"ACT to bank {bank} opens row {command['row']} again, which the PRE before it closed (open-row policy)")
         self._check_bank_limits(clock, "ACT", bank)
         self._check_refresh_drain(clock, command)
-
-        self.open_row[bank] = command["row"]
         self.closed_row[bank] = None
-        self.bank_act[bank] = clock
-        self.bank_rd[bank] = NEVER
-        self.bank_wr[bank] = NEVER
-        self.bg_act[group] = clock
-        self.act_history = (self.act_history + [clock])[-4:]
+        self._apply(vars(self), clock, command)
 
     def _column(self, clock, command):
         name = command["cmd"]
@@ -652,31 +705,20 @@ class DfiChecker:
         if self.open_row[bank] is None:
             self._error(clock, f"{name} to idle bank {bank}")
         self._check_bank_limits(clock, name, bank)
-        return bank, bank >> 2
-
-    def _on_rd(self, clock, command):
-        bank, group = self._column(clock, command)
         self._check_refresh_drain(clock, command)
-        self.bank_rd[bank] = clock
-        self.bg_rdwr[group] = clock
-        self.last_rdwr = clock
-        self.last_rd = clock
+        self._apply(vars(self), clock, command)
 
-    def _on_wr(self, clock, command):
-        bank, group = self._column(clock, command)
-        self._check_refresh_drain(clock, command)
-        self.bank_wr[bank] = clock
-        self.bg_rdwr[group] = clock
-        self.bg_wr[group] = clock
-        self.last_rdwr = clock
+    _on_rd = _column
+    _on_wr = _column
 
     def _on_pre(self, clock, command):
         bank = command["bank"]
         if self.open_row[bank] is None:
             self._error(clock, f"PRE to idle bank {bank}")
         self._check_refresh_drain(clock, command)
+        self._check_bank_limits(clock, "PRE", bank)
         self.closed_row[bank] = self.open_row[bank]
-        self._pre_bank(clock, bank, "PRE")
+        self._apply(vars(self), clock, command)
 
     def _on_prea(self, clock, command):
         # A PREA from the due cycle on is a refresh's when a REF follows it, else a reconfiguration's.
@@ -686,10 +728,8 @@ class DfiChecker:
             self._start_reconfig(clock, self._reconfig_prea_window(clock))
         for bank in range(16):
             if self.open_row[bank] is not None:
-                self._pre_bank(clock, bank, "PREA")
-            else:
-                self.bank_pre[bank] = max(self.bank_pre[bank], clock)
-        self.prea_pending = clock
+                self._check_bank_limits(clock, "PREA", bank)
+        self._apply(vars(self), clock, command)
 
     def _start_reconfig(self, clock, window):
         self.reconfig_index = 0
@@ -825,9 +865,8 @@ class DfiChecker:
             expected = self._phase0_at_or_after(self.prea_pending + self.params.tRP)
             if clock != expected:
                 self._error(clock, f"REF at clock {clock}, expected the first phase 0 after PREA + tRP, {expected}")
-        self.prea_pending = None
         self.reconfig_index = None
-        self.last_ref = clock
+        self._apply(vars(self), clock, command)
         self.stats["refreshes"] += 1
         self.stats["hold_rdwr_max"] = max(self.stats["hold_rdwr_max"], len(self.hold_owners))
         self.hold_owners = set()
@@ -891,10 +930,7 @@ class DfiChecker:
         self._precharge_done(clock, "MRS")
         if self.init_phase == "running":
             self._check_reconfig_mrs(clock, command)
-        self.last_mrs = clock
-        self.prea_pending = None
-        if command["mr"] == 0 and (command["value"] >> 8) & 1:
-            self.mr0_dll_reset = clock
+        self._apply(vars(self), clock, command)
 
     def _check_reconfig_mrs(self, clock, command):
         order = [m for m in INIT_MR_ORDER if not (m == 6 and self.train_en)]
@@ -928,4 +964,4 @@ class DfiChecker:
         # The initialization step has already moved a run without training on to running.
         if self.init_phase == "running" and clock != self.zqcl_clock:
             self._error(clock, "ZQCL outside initialization")
-        self.last_zqcl = clock
+        self._apply(vars(self), clock, command)

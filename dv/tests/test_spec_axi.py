@@ -572,7 +572,8 @@ async def test_ready_low_during_reconfiguration(dut):
             tasks.append(cocotb.start_soon(env.axi[port].read(addr + LINE_BYTES, LINE_BYTES)))
         await ClockCycles(dut.clk, 40)
 
-        # Watch the ready outputs from the end of the CTRL write that clears DRAIN_REQ.
+        # Watch the ready outputs from before the CTRL write that clears DRAIN_REQ, because the core
+        # acts on the write several cycles before the APB transfer ends.
         high = []
 
         def watch(cycle):
@@ -580,19 +581,23 @@ async def test_ready_low_during_reconfiguration(dut):
                 high.append(cycle)
 
         since = 4 * env.cycle
-        await env.write_reg("CTRL", env.ctrl_value())
         env.cycle_listeners.append(watch)
+        await env.write_reg("CTRL", env.ctrl_value())
         await env.wait_status(regs.STATUS_RESEQ_BUSY, value=0)
         for task in tasks:
             await task
         env.cycle_listeners.remove(watch)
 
-        prea = log.of("PREA", since)
+        # Leave out a refresh PREA, which a REF follows at the first phase 0 after its tRP
+        refs = {clock for clock, _ in log.of("REF", since)}
+        prea = [(clock, command) for clock, command in log.of("PREA", since) if -(-(clock + p.tRP) // 4) * 4 not in refs]
         mrs = log.of("MRS", since)
         if not prea:
             problems.append(f"{name}: no PREA after DRAIN_REQ was cleared")
             continue
-        end = (mrs[-1][0] + p.tMOD) // 4 if mrs else (prea[0][0] + p.tRP) // 4
+
+        # Take the reconfiguration's end as the first cycle whose phase 0 is at or after the end of its last wait
+        end = -(-(mrs[-1][0] + p.tMOD) // 4) if mrs else -(-(prea[0][0] + p.tRP) // 4)
         env.log.info("%s: PREA at clock %d, %d MRS, reconfiguration over by cycle %d, first ready in cycle %s",
                      name, prea[0][0], len(mrs), end, high[0] if high else None)
         if not high or high[0] < end:

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles
 from env import params as param_sets
 from env import regs
 from env.address import burst_lines, map_line, owned_banks, owner_of, unmap
+from env.scoreboard import LineChecker
 from env.top_env import Env
 from model.bound_calc import BoundCalculator
 from tb_common import LINE, SEED, CommandLog, bound_table, pattern, run_traffic, setup, wait_until
@@ -153,8 +154,9 @@ async def test_open_row_commands(dut, set_name):
     await ClockCycles(dut.clk, 40)
 
     problems = list(model.problems)
-    env.log.info("accesses by the bank state met: %s, refreshes %d, checker placement checks %d",
-                 model.met, env.checker.refs_done - refs, env.checker.stats["late_phase_checks"])
+    env.log.info("accesses by the bank state met: %s, refreshes %d, checker placement checks %d, %d of them against "
+                 "a candidate of known age", model.met, env.checker.refs_done - refs, env.checker.stats["late_phase_checks"],
+                 env.checker.stats["age_order_checks"])
     if model.left():
         problems.append(f"accesses without their RD or WR on DFI: {model.left()}")
     if min(model.met.values()) < 20:
@@ -205,8 +207,9 @@ async def test_open_row_partitions(dut, partition):
 @cocotb.test()
 @cocotb.parametrize(set_name=param_sets.SETS)
 async def test_refresh_eight_ports(dut, set_name):
-    """Refreshes under traffic of all eight ports: drain, PREA, REF, the pending time P and REF_MAX."""
+    """Refreshes under traffic of all eight ports: drain, PREA, REF, the start of every drained access, the pending time P and REF_MAX."""
     env = await setup(dut, set_name, max_cycles=80_000)
+    lines = LineChecker(env)
     p = env.params
     limit = BoundCalculator(p, env.part).refresh_pending_cycles()
     env.checker.pending_limit_cyc = limit
@@ -237,6 +240,12 @@ async def test_refresh_eight_ports(dut, set_name):
                  stats["pending_max"], limit, stats["hold_rdwr_max"])
     if stats["hold_rdwr_max"] < 2:
         problems.append(f"stimulus: no refresh drained more than {stats['hold_rdwr_max']} RD or WR")
+
+    # Require every drained RD or WR to serve an access that can have started before its due cycle
+    lines.finish(env.cycle)
+    env.log.info(lines.report())
+    if lines.error_count:
+        problems.append(lines.report())
     await finish(env, problems)
 
 
@@ -286,20 +295,21 @@ async def test_ref_limit_and_late(dut):
 
 @cocotb.test()
 async def test_reconfiguration_replay(dut):
-    """MRS replay after a mode register write, none after a partition write, MR6 only without training."""
+    """MRS replay after a mode register write, none after a partition write, no PREA after other timing writes, MR6 only without training."""
     env = await setup(dut, "short_timing", max_cycles=40_000)
     log = CommandLog(env)
     checker = env.checker
     problems = []
 
-    async def reconfigure(what, writes, mrs, params=None):
+    async def reconfigure(what, writes, mrs, params=None, armed=True):
         await env.drain()
         for name, value in writes:
             await env.write_drain_only(name, value)
         if params is not None:
             env.params = params
             checker.set_params(params)
-        checker.arm_reconfig(mrs)
+        if armed:
+            checker.arm_reconfig(mrs)
         since = 4 * env.cycle
         sequences = checker.stats["reconfig_sequences"]
         await env.undrain()
@@ -307,8 +317,8 @@ async def test_reconfiguration_replay(dut):
         mrs_seen = [command["mr"] for _, command in log.of("MRS", since=since)]
         prea = len(log.of("PREA", since=since)) - len(log.of("REF", since=since))
         env.log.info("%s: %d PREA outside refresh, MRS to %s", what, prea, mrs_seen)
-        if prea != 1:
-            problems.append(f"{what}: {prea} PREA outside refresh")
+        if prea != int(armed):
+            problems.append(f"{what}: {prea} PREA outside refresh, expected {int(armed)}")
         expected = [m for m in (3, 6, 5, 4, 2, 1, 0) if not (m == 6 and env.train_en)] if mrs else []
         if mrs_seen != expected:
             problems.append(f"{what}: MRS to {mrs_seen}, expected {expected}")
@@ -321,6 +331,10 @@ async def test_reconfiguration_replay(dut):
     await reconfigure("MR[1] write", [("MR[1]", new.mr[1])], True, params=new)
 
     await reconfigure("PART[0] write with its own mask", [("PART[0]", env.part[0])], False)
+
+    # Check that timing registers other than CL and CWL arm no reconfiguration
+    await reconfigure("tRCD and tRAS writes with their own values", [("tRCD", env.params.tRCD), ("tRAS", env.params.tRAS)],
+                      False, armed=False)
     await reconfigure("CWL write with its own value", [("CWL", env.params.CWL)], True)
 
     # Without training MR6 is written as well
