@@ -8,6 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_steps, get_sim_time
 
 ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -114,6 +115,7 @@ class RefreshEnv:
         self.rng = random.Random(seed)
         self.train_en = train_en
         self.cycle = 0
+        self.edge_steps = {}
         self.trace = {}
         self.pulses = {}
         self.mr_changes = {}
@@ -178,6 +180,7 @@ class RefreshEnv:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
+            self.edge_steps[cycle] = int(get_sim_time("step"))
             previous = self.trace.get(cycle - 1)
 
             # PHY model: ready some cycles after the init request, trained likewise
@@ -856,13 +859,18 @@ async def test_ref_in_due_cycle_with_one_owed(dut):
     assert len(jobs) == served_total, f"{len(jobs)} refreshes served, expected {served_total}"
 
 
+def hold_past_fourth_due(env, t0):
+    """Hold refresh 1 with busy flags until halfway from the fourth to the fifth due cycle."""
+    first_due = due_cycle(env, t0, 1)
+    busy_last = (due_cycle(env, t0, 4) + due_cycle(env, t0, 5)) // 2
+    env.busy_windows.append(Window(first_due, busy_last, 0b1000_0001))
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_refresh_due_with_two_owed(dut):
     """A drain over three tREFI drops the refreshes that fall due while two wait and keeps the schedule."""
     env, t0 = await initialized_env(dut, odd_timing())
-    first_due = due_cycle(env, t0, 1)
-    busy_last = (due_cycle(env, t0, 4) + due_cycle(env, t0, 5)) // 2
-    env.busy_windows.append(Window(first_due, busy_last, 0b1000_0001))
+    hold_past_fourth_due(env, t0)
     last = due_cycle(env, t0, 6) + 80
     expected = await run_and_check(env, t0, last)
 
@@ -905,3 +913,31 @@ async def test_refresh_delay_saturates(dut):
     assert len(expected["dropped"]) == k - 2, f"{len(expected['dropped'])} refreshes dropped, expected {k - 2}"
     for due in (due_cycle(env, t0, k + 1), due_cycle(env, t0, k + 2)):
         assert due in jobs and env.trace[jobs[due]["ref"]]["ref_delay"] < 10, f"refresh due in cycle {due} not on time"
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_queue_bound_at_third_due(dut):
+    """The refresh checker stops the hold of test_refresh_due_with_two_owed when the third refresh falls due."""
+    env, t0 = await initialized_env(dut, odd_timing())
+    hold_past_fourth_due(env, t0)
+    first_due, second_due, third_due = (due_cycle(env, t0, k) for k in (1, 2, 3))
+
+    # check that one refresh is held and one owed before the third due cycle
+    await env.run_to(third_due - 2)
+    refs = [command for command in env.maint_commands(first_due, third_due - 2) if command[2] == "REF"]
+    assert not refs, f"test setup: REF placed before the third due cycle, {refs}"
+    assert env.trace[second_due - 1]["due_early"] and env.trace[third_due - 2]["owed"], \
+        "test setup: the second refresh is not owed behind the held one"
+
+    # Hand the expected stop to the runner, which reads the checker's report
+    # from the simulator log. Verilator stamps a report in the due cycle with
+    # the time of the clock edge that starts it.
+    stop_step = env.edge_steps[env.cycle] + (third_due - env.cycle) * get_sim_steps(CLOCK_NS, "ns")
+    expect_path = os.environ.get("QUEUE_BOUND_EXPECT")
+    assert expect_path, "test setup: QUEUE_BOUND_EXPECT names no file"
+    Path(expect_path).write_text(json.dumps({"assertion": "a_queue_bound", "cycle": third_due, "step": stop_step}) + "\n")
+    dut._log.info("third refresh due in cycle %d, a_queue_bound expected at step %d", third_due, stop_step)
+
+    await env.run_to(third_due + 20)
+    raise AssertionError(f"a_queue_bound stayed silent through cycle {third_due + 20}, "
+                         f"the third refresh fell due in cycle {third_due}")
