@@ -14,7 +14,10 @@ that the case happened.
 Expected values come from the interface specification, through the models
 and checkers below, never from the RTL. The checker modules bound into the
 RTL (``rtl/sva``) run in every simulation, because every build uses
-``--assert``.
+``--assert``. The one exception is a second build of the refresh engine
+harness without ``bfy_refresh_sva``, made by the refresh runner for the two
+tests that drive a refresh configuration error (see Refresh configuration
+errors below).
 
 Checkers
 --------
@@ -49,7 +52,8 @@ Checkers
    * - SVA checker modules (``rtl/sva/*_sva.sv``)
      - Handshakes, FIFOs, timer invariants, ownership and arbiter placement
        inside the units
-     - Every build, unit and top level
+     - Every build, unit and top level, except the refresh runner's build
+       without ``bfy_refresh_sva``
    * - Unit models (``arbiter_model.py``, ``port_model.py``,
        ``spec_regs.py``, the data path bench)
      - Placement, port behaviour, register access rules and data path
@@ -371,15 +375,18 @@ Data, monitor, refresh and resets
      - ``test_refresh.test_refresh_queued_due``,
        ``test_refresh.test_queued_refresh_delay``,
        ``test_refresh.test_ref_in_due_cycle_with_one_owed``,
-       ``test_refresh.test_refresh_due_with_two_owed``,
+       ``test_refresh.test_refresh_due_with_two_owed`` (without the
+       checker), ``test_refresh.test_queue_bound_at_third_due``,
        ``test_spec_dfi.test_refresh_due_while_pending``
      - none
-     - The refresh tests' expected sequence, DFI timing checker
+     - The refresh tests' expected sequence, DFI timing checker, and
+       ``a_queue_bound`` for ``test_queue_bound_at_third_due``
    * - ``REF_MAX`` and ``REF_LATE`` (Refresh)
      - ``test_lat_mon.monitor_random``, ``test_apb.test_interrupt``,
        ``test_corner.test_refresh_due_with_closed_write_waiting``
        (``REF_MAX``), ``test_spec_dfi.test_ref_limit_and_late``,
-       ``test_refresh.test_refresh_delay_saturates``
+       ``test_refresh.test_refresh_delay_saturates`` (the engine's delay
+       output, without the checker)
      - none
      - Data path bench, register model, DFI timing checker
    * - MRS replay and partition change on drain release (Reconfiguration,
@@ -438,6 +445,64 @@ Data, monitor, refresh and resets
        ``test_bringup.test_register_reset_values``
      - ``c_irq_rise``, ``c_part_refused``
      - Register model, the register header check
+
+Refresh configuration errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A refresh that falls due while one is pending and another is held is a
+configuration error (Refresh). It is dropped and never placed, and the
+refreshes after it keep their due cycles. No drain of the whole design is
+that long, so only the refresh unit testbench reaches the case, by holding
+the generators' busy inputs. The checker assertion ``a_queue_bound`` of
+``bfy_refresh_sva`` reports the error and stops the simulation. The refresh
+runner therefore builds the same harness and RTL a second time without
+``bfy_refresh_sva``, into a folder beside its own with ``_unchecked``
+appended (``build/refresh_unchecked`` by default), and runs the tests that
+compare the engine's schedule under the error there. Nothing in the design
+changes between the two builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 33 30
+
+   * - Test
+     - Build
+     - Stimulus
+     - Expected
+   * - ``test_refresh.test_refresh_due_with_two_owed``
+     - without the checker
+     - tREFI of 2,403 clocks. Refresh 1 is held by the busy flags of
+       generators 0 and 7 from its due cycle until halfway between the
+       fourth and fifth due cycles.
+     - Refreshes 3 and 4 are dropped, 1 and then 2 are served with their
+       own delays, and 5 and 6 are served within 10 cycles of their due
+       cycles. Every maintenance command, flag and delay report matches the
+       testbench's model of the Refresh section.
+   * - ``test_refresh.test_refresh_delay_saturates``
+     - without the checker
+     - The same parameter set. Refresh 1 is held by generator 2 for 66,283
+       cycles, until 200 cycles after the first due cycle more than 65,635
+       cycles after its own.
+     - The held REF reports a delay of 65,535, the owed refresh is served
+       next, every refresh falling due in between is dropped, and the next
+       two are served within 10 cycles of their due cycles.
+   * - ``test_refresh.test_queue_bound_at_third_due``
+     - with the checker
+     - The hold of ``test_refresh_due_with_two_owed``
+     - ``a_queue_bound`` stops the simulation at the clock edge that starts
+       the third due cycle, and no other assertion fails.
+
+The runner judges ``test_queue_bound_at_third_due`` from the simulator log.
+Before the third due cycle the test writes the time step at which it
+expects the report. The case passes only when the simulator stopped with an
+error, the test did not pass, and the log holds exactly one assertion
+report, from ``a_queue_bound``, at that step. If the checker stays silent,
+the test itself fails 20 cycles after the due cycle. A run of the test in
+the build without the checker failed this way. The edge was taken from the
+first runs, in which the report fell on the edge that starts the due cycle
+with both seeds, and not from a rule of the checker or the specification.
+The testbench cannot tell which cycle's sampled values the assertion
+judged, because the signals it reads are internal to the engine.
 
 Port, register and monitor rules from the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,8 +776,9 @@ These rules of the area are still not tested at the top level:
   held for more than 65,535 cycles, and no top-level test drives the design
   into one. ``test_lat_mon.monitor_age_and_latency_saturation`` tests
   ``MAXLAT`` saturation at unit level. ``test_refresh.test_refresh_delay_saturates``
-  aims at the saturated due-to-REF delay, but a checker assertion stops it
-  first (see Gaps and weaknesses).
+  tests the saturated due-to-REF delay at the refresh engine's output, in
+  the build without the checker (see Refresh configuration errors). No test
+  reads a saturated ``REF_MAX``.
 * ``VIOL_CNT`` saturation. Its time was measured with a test module that
   was run once through ``dv/run_tests.py`` and not kept, and no make target
   measures it. With bound 0 on requestor 0 and 4 KB read and write bursts
@@ -1123,31 +1189,27 @@ Gaps and weaknesses
 Missed branch points. The full run under Results missed six branch points.
 Coverage runs of two unit runners alone (``python3 scripts/coverage.py
 --runner datapath`` and ``--runner refresh``, no make target) now hit all 28
-branch points of ``bfy_lat_mon`` and every branch point of ``bfy_refresh``
-but one. A second run of the older tests alone on the same builds shows
-where the new ones come from. The three of ``bfy_lat_mon`` (head age held
-at its maximum, a latency saturated to 16 bits, ``VIOL_CNT`` saturating) are
-reached only by the new ``test_lat_mon`` saturation cases. The REF in the
-due cycle of the next refresh is already reached by
-``test_refresh.test_queued_refresh_delay``, and
-``test_refresh.test_ref_in_due_cycle_with_one_owed`` adds no branch point.
-The empty arm for a refresh falling due while two are owed is reached only
-by the two refresh tests that ``a_queue_bound`` stops, in the cycle of the
-stop (see below). The figures under Results were not measured again. This
-one is still missed:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Branch
-     - Why no test reaches it
-   * - ``bfy_refresh`` due-to-REF delay saturating at its maximum
-     - ``test_refresh.test_refresh_delay_saturates`` holds a refresh for
-       66,283 cycles, but ``a_queue_bound`` stops the simulation when the
-       third refresh falls due, long before the delay fills 16 bits. A
-       drain that long always lets further refreshes fall due, because
-       tREFI is at most 65,535 clocks.
+branch points of ``bfy_lat_mon`` and all 86 of ``bfy_refresh``. A second
+run of the older tests alone on the same builds shows where the new ones
+come from. The three of ``bfy_lat_mon`` (head age held at its maximum, a
+latency saturated to 16 bits, ``VIOL_CNT`` saturating) are reached only by
+the new ``test_lat_mon`` saturation cases. The REF in the due cycle of the
+next refresh is already reached by ``test_refresh.test_queued_refresh_delay``,
+and ``test_refresh.test_ref_in_due_cycle_with_one_owed`` adds no branch
+point. The empty arm for a refresh falling due while two are owed is
+reached by ``test_refresh.test_refresh_due_with_two_owed`` and
+``test_refresh.test_refresh_delay_saturates`` in the build without the
+checker, and by ``test_refresh.test_queue_bound_at_third_due`` in the cycle
+of its stop. The due-to-REF delay saturating at its maximum is reached only
+by ``test_refresh.test_refresh_delay_saturates``. Coverage runs of each of
+the two tests without the checker alone show one branch point (a ``?:`` at
+line 161 of ``bfy_refresh``) that this test reaches and
+``test_refresh_due_with_two_owed`` misses, and the refresh tests under the
+checker miss it too. It is taken to be the saturation from that, and the
+RTL line itself was not read. The refresh runner's coverage run misses one
+line point of ``bfy_refresh`` (a ``case`` arm at line 375), which was not
+looked into further. The figures under Results were not measured again,
+and none of the six branch points is missed by the unit runs.
 
 Findings of the saturation and refresh queue tests. Each failing test is
 listed in ``dv/known_issues.txt``.
@@ -1161,22 +1223,26 @@ listed in ``dv/known_issues.txt``.
   cycles after the first excess, not 2. The specification has ``VIOL``
   change 2 cycles after the first excess and ``irq`` high while a ``VIOL``
   bit and its enable are high, and it gives ``irq`` no latency of its own.
-* ``test_refresh.test_refresh_due_with_two_owed`` and
-  ``test_refresh.test_refresh_delay_saturates`` fail, because the refresh
-  checker's ``a_queue_bound`` stops the simulation when a refresh falls
-  due while two wait. The specification allows that case. It serves at
-  most one refresh held behind a pending one and notes that the case
-  cannot arise while tREFI / 4 cycles is longer than a whole refresh.
+* A refresh that falls due while one is pending and another is held is a
+  configuration error under the specification, which ``a_queue_bound``
+  reports. ``test_refresh.test_refresh_due_with_two_owed`` and
+  ``test_refresh.test_refresh_delay_saturates`` pass in the build without
+  the checker, and ``test_refresh.test_queue_bound_at_third_due`` passes
+  under it (see Refresh configuration errors).
 * The specification does not say in which order a REF and a due cycle of
   the same cycle count. ``test_refresh.test_ref_in_due_cycle_with_one_owed``
   takes the REF as placed first, so the refresh falling due is held and
   served, and the design agrees.
 * ``REF_MAX`` is not called saturating in the register table, unlike
   ``MAXLAT`` and ``VIOL_CNT``. ``test_refresh.test_refresh_delay_saturates``
-  expects the delay to saturate at 65,535. A delay saturated this way is
-  not over ``REF_LIMIT`` at its reset value 0xFFFF, so ``ERR.REF_LATE``
-  would stay clear for a refresh more than 65,535 cycles late. This was
-  found by reasoning, and no test reaches it.
+  expects the engine's 16-bit delay output to saturate at 65,535, and it
+  does. A delay saturated this way is not over ``REF_LIMIT`` at its reset
+  value 0xFFFF, so ``ERR.REF_LATE`` would stay clear for a refresh more
+  than 65,535 cycles late. This was found by reasoning. Only the
+  configuration error above makes a refresh that late. The refresh harness
+  has no ``REF_LIMIT`` input and no ``ERR`` output (the engine passes only
+  the delay and the REF pulse to the monitor), so its tests cannot show the
+  case, and no other test reaches it.
 
 Weaknesses found while the cover points were brought up:
 

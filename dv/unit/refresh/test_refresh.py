@@ -930,8 +930,8 @@ async def test_queue_bound_at_third_due(dut):
         "test setup: the second refresh is not owed behind the held one"
 
     # Hand the expected stop to the runner, which reads the checker's report
-    # from the simulator log. Verilator stamps a report in the due cycle with
-    # the time of the clock edge that starts it.
+    # from the simulator log. The report carries the time of the clock edge
+    # that starts the due cycle.
     stop_step = env.edge_steps[env.cycle] + (third_due - env.cycle) * get_sim_steps(CLOCK_NS, "ns")
     expect_path = os.environ.get("QUEUE_BOUND_EXPECT")
     assert expect_path, "test setup: QUEUE_BOUND_EXPECT names no file"
