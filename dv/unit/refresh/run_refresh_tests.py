@@ -122,7 +122,11 @@ def judge_stop(log_file, expect_file, stopped, results_xml):
     """Whether a_queue_bound alone stopped the simulation, in the step the test expects."""
     if not expect_file.exists():
         return False, "the test wrote no expected stop, so it did not reach the third due cycle"
-    expected = json.loads(expect_file.read_text(encoding="utf-8"))
+    try:
+        expected = json.loads(expect_file.read_text(encoding="utf-8"))
+        expected = {"cycle": int(expected["cycle"]), "step": int(expected["step"])}
+    except (ValueError, KeyError, TypeError) as error:
+        return False, f"the expected stop is not readable: {error}"
     log = log_file.read_text(encoding="utf-8", errors="replace") if log_file.exists() else ""
     reports = ASSERTION_FAILED.findall(log)
     unparsed = log.count("Assertion failed") - len(reports)

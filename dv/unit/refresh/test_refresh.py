@@ -935,7 +935,7 @@ async def test_queue_bound_at_third_due(dut):
     stop_step = env.edge_steps[env.cycle] + (third_due - env.cycle) * get_sim_steps(CLOCK_NS, "ns")
     expect_path = os.environ.get("QUEUE_BOUND_EXPECT")
     assert expect_path, "test setup: QUEUE_BOUND_EXPECT names no file"
-    Path(expect_path).write_text(json.dumps({"assertion": "a_queue_bound", "cycle": third_due, "step": stop_step}) + "\n")
+    Path(expect_path).write_text(json.dumps({"cycle": third_due, "step": stop_step}) + "\n")
     dut._log.info("third refresh due in cycle %d, a_queue_bound expected at step %d", third_due, stop_step)
 
     await env.run_to(third_due + 20)
