@@ -848,7 +848,7 @@ and the start of a reconfiguration, count from its core cycle.
      - ``REF_MAX``
      - RO
      - 0x00000000
-     - 15:0 largest due-to-REF delay, cycles
+     - 15:0 largest due-to-REF delay, cycles, saturating
    * - 0x024
      - ``REF_LIMIT``
      - RW
