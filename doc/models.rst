@@ -320,3 +320,110 @@ specification requires.
      - ``test_wtr_l_across_other_group_write``
    * - ``ignore_enter_phase``
      - ``test_pre_at_entry_phase``
+
+Closed-write bound and its worst pattern
+----------------------------------------
+
+The bound calculator (``dv/model/bound_calc.py``) takes the worst closed
+write of a requestor to be one that meets a refresh. The refresh falls due
+in the cycle in which the victim's ACT would issue, so the ACT is withdrawn
+and the victim pays its own PRE and ``tRP`` and the whole refresh.
+``dv/model/worst_search.py`` builds patterns around one refresh that try to
+reach this bound in the reference model, and
+``test_model_worst.test_closed_write_tightness`` runs them at the top level,
+where the requirement is 90% of the bound.
+
+The table gives the terms for requestors 1 and 5 with the reset parameter
+set at the programmed ``tRCD``, with the figures of the pattern that each
+case file holds. The due cycle counts from the victim's start, PREA and REF
+from the due cycle, and the completion from the REF. The calculator keeps
+the largest bound over every shorter ``tRCD``, which adds one cycle to both
+bounds (a ``tRCD`` of 8 or less puts the due cycle at 36 and shortens the
+rest).
+
+.. list-table:: Closed-write terms, reset parameter set, in cycles
+   :header-rows: 1
+
+   * - Term
+     - Scenario of the bound
+     - Requestor 1, bound
+     - Requestor 1, pattern
+     - Requestor 5, bound
+     - Requestor 5, pattern
+   * - Due cycle
+     - The victim's PRE waits for write recovery and five older PREs. Its
+       ACT enters ``tRP`` later and waits for seven older ACTs, every gap
+       at ``tRRD_L``, and for the phases of two older column commands.
+     - 32
+     - 23
+     - 32
+     - 23
+   * - PREA
+     - Every other requestor drains one RD or WR, alternating WR and RD
+       with every gap at its ``_L`` value, and PREA waits for write
+       recovery of the last WR.
+     - 45
+     - 42
+     - 45
+     - 42
+   * - REF
+     - PREA + ``tRP``, at phase 0.
+     - 51
+     - 48
+     - 51
+     - 48
+   * - Completion
+     - ``tRFC``, the ACTs after the refresh in requestor order, and the
+       victim's WR behind one RD or WR per lower requestor, with the
+       phases that older ACTs take.
+     - 143
+     - 141
+     - 177
+     - 169
+   * - Latency
+     -
+     - 226
+     - 212
+     - 260
+     - 240
+
+The earlier patterns reached 206 of 233 cycles for requestor 1 and 233 of
+261 for requestor 5. Both lost most on the due cycle (20 and 22) and on
+PREA (39 and 36). The burst-level search, which you start with
+``worst_search.py --bursts --start`` and a case file, lets every burst of
+the other requestors move, change bank, row and direction, or go, and adds
+new ones. From the earlier patterns it found
+drains with WR and RD pairs in one bank group, which put PREA 42 cycles
+after the due cycle, and a train of ACTs of the other requestors that keeps
+the victim's ACT waiting until 23 cycles after its start. The pattern
+figures are the model's, and ``make test`` (``test_closed_write_tightness``)
+reads the same latencies from ``MAXLAT``. Whether the due cycle and PREA
+terms can be reached in full has not been decided.
+
+The completion term of requestor 1 was 149 cycles, because the calculator
+placed a RD or WR just ahead of the victim's, at clock ``4 (c - 2) + 3``
+where ``c`` is the cycle of the victim's FIFO entry, as it does without a
+refresh. After a refresh that command cannot exist. PREA leaves every bank
+idle and an ACT is legal only from REF + ``tRFC`` on, so no RD or WR is on
+DFI after PREA until the ACT + ``tRCD`` of the first requestor after the
+refresh. At the reset values that is clock 739 after the due cycle, while
+the history command would sit at 735. Two cases remain, and the calculator
+takes the worse of them (``post_refresh_column_wait``):
+
+* A RD or WR was on DFI after the refresh and before the victim's entry. It
+  is at clock 739 or later, and the chain of older commands follows it as
+  without a refresh. A history command that would have to come before 739
+  is not counted.
+* None was. The oldest command ahead of the victim is then the first RD or
+  WR after the refresh. It is legal at its entry unless the longest gap
+  after the last RD or WR before the refresh ends later, and that RD or WR
+  is on DFI before PREA, at least ``tRP`` + ``tRFC`` before the ACTs may
+  start.
+
+For requestor 1 both cases put the WR at clock 760 instead of 783, and its
+closed-write bound falls from 233 to 227 cycles (closed read 236 to 235).
+The WR of a requestor of higher index enters later, which leaves room for a
+history command after the refresh, so the other bounds of the reset set
+stay as they were. With ``ddr4_2933_cl22`` the closed-write bound of
+requestor 1 falls from 328 to 321 cycles, and with ``short_timing`` from
+74 to 71 (closed read 75 to 74).

@@ -162,6 +162,40 @@ class BoundCalculator:
             worst = max(worst, issue)
         return worst
 
+    def post_refresh_column_wait(self, entry, older, interferers, last, block_end):
+        """Issue clock of the victim's first RD or WR after a refresh, entering the FIFO at entry.
+
+        PREA leaves every bank idle, so every RD or WR after the refresh
+        follows an ACT at block_end or later and issues no earlier than
+        first_column below. The last RD or WR before the refresh is on DFI
+        before PREA, at least tRP + tRFC before block_end. The chain of
+        column_wait therefore starts in one of two ways. Either a RD or WR
+        issued after the refresh and before entry, at first_column or later,
+        and the rule of column_wait holds with that history, which is
+        impossible for a count of older commands whose history would have to
+        come before first_column. Or none did, and the oldest of the older
+        commands is the first RD or WR after the refresh, legal at its entry
+        or the longest gap after the last RD or WR before the refresh.
+        """
+        p = self.p
+        first_column = max(block_end + p.tRCD, 4 * (_cycle(block_end) + 2))
+        quiet = block_end - p.tRFC - p.tRP - 1
+        longest = max(self.gap(before, after) for before in "RW" for after in "RW")
+        worst = 0
+        for count in range(older + 1):
+            collisions = interferers - count
+            last_before = entry - 1
+            if count == older:
+                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
+            if last_before >= first_column:
+                worst = max(worst, max(entry, last_before + self.chain(count + 1, last)) + collisions)
+            if count == 0:
+                issue = max(entry, quiet + self.gap("W" if last == "R" else "R", last))
+            else:
+                issue = max(entry, quiet + longest) + self.chain(count, last)
+            worst = max(worst, issue + collisions)
+        return worst
+
     # activates
 
     def act_sequence(self, entries, victim_entry):
@@ -428,7 +462,7 @@ class BoundCalculator:
         lower = len([other for other in self.active if other < req])
         act = self.refresh_race(req, block_end)
         cas_entry = max(act + p.tRCD, 4 * (_cycle(act) + 2))
-        cas = self.column_wait(cas_entry, lower, interferers, kind, history=lower > 0)
+        cas = self.post_refresh_column_wait(cas_entry, lower, interferers, kind, block_end)
         done = cas + self.data_delay(write)
         if terms is not None:
             terms["post_act"] = act

@@ -197,3 +197,27 @@ def test_longer_trcd_never_lowers():
                         f"tRCD {trcd - 1} -> {trcd} lowers BOUND[{req}][{klass}] "
                         f"from {before[req][klass]} to {after[req][klass]}")
         before = after
+
+
+def test_first_column_after_refresh():
+    """Requestor 1's write after a refresh, reset values, relative to the due cycle.
+
+    The refresh ends at 718. Requestor 0's ACT comes first at 718 and
+    requestor 1's at 722, so its WR enters at 743. Every bank is idle after
+    the refresh, so no RD or WR is on DFI before requestor 0's ACT + tRCD =
+    739. Either requestor 0's RD issued at 739 to 742 and the WR follows
+    tRTW later, or it still waits at 743 and issues first, which gives
+    743 + 11. With 7 or 6 phases taken by older ACTs that is 760. A history
+    command at 4 (185 - 2) + 3 = 735, as before any other command, would give
+    735 + 31 + 11 + 6 = 783.
+    """
+    calc = BoundCalculator(param_sets.load("ddr4_2933_jedec"))
+    terms = Terms()
+    calc.closed_bound(1, True, terms)
+    assert (terms["refresh_end"], terms["post_act"], terms["post_cas_entry"]) == (718, 722, 743)
+    assert terms["post_cas"] == 760
+    assert calc.post_refresh_column_wait(743, 1, 7, "W", 718) == 760
+    assert calc.column_wait(743, 1, 7, "W") == 783
+
+    # Later entries leave room for a history command after the refresh, as before
+    assert calc.post_refresh_column_wait(774, 5, 7, "W", 718) == calc.column_wait(774, 5, 7, "W")
