@@ -36,6 +36,14 @@ LATE_CHOICES = (7, 8, 9, 10)
 LAUNCH_LAG = 1
 WRITE_LAG = 1
 
+# Burst-level search: most bursts in a pattern, rows a burst may take, and the span a new burst is placed in
+MAX_BURSTS = 60
+ROW_CHOICES = (3, 4, 5)
+NEW_BURST_SPAN = 20
+
+BURSTS_NOTE = ("The last command searched the bursts of the file before it (--bursts), so this file holds no "
+               "genome, and the bursts are the test input")
+
 # Starting point: ACTs of the other requestors just ahead of the victim's, read and write mixed
 START = (-32, [18, 17, 15, 17, 15, 17, 17, 17], [0, 0, 1, 0, 1, 0, 0, 0],
          [[1], [1, 2], [0, 2, 2, 1], [2, 0], [1, 1], [0, 2, 1], [1, 2, 1], [1, 1]])
@@ -79,6 +87,8 @@ def bursts_of(params, victim, genome):
 
 def genome_of(params, case):
     """The genome of a case file, rebuilt from its bursts when the file does not hold it."""
+    if case.get("search") == "bursts":
+        raise ValueError("a pattern of the burst-level search has no genome, start from it with --bursts")
     if "genome" in case:
         return tuple(case["genome"])
     victim = case["victim"]
@@ -195,6 +205,118 @@ def search(params, victim, seed, iterations, write_lag=WRITE_LAG, log=print, on_
     return best, best_genome
 
 
+def explicit_of(params, bursts):
+    """A pattern's bursts as [port, write, bank index, row, column, cycle] for the burst-level search."""
+    genome = []
+    for req, write, addr, at in bursts:
+        bank, row, col = map_line(params.part[req], addr)
+        genome.append([req, int(write), owned(params.part[req]).index(bank), row, col, at])
+    return genome
+
+
+def bursts_from(params, genome):
+    return [(req, bool(write), unmap(params.part[req], owned(params.part[req])[bank], row, col), at)
+            for req, write, bank, row, col, at in genome]
+
+
+def evaluate_bursts(params, victim, genome, write_lag=WRITE_LAG, launch_lag=LAUNCH_LAG):
+    """Longest closed write of the victim that starts within 200 cycles of the due cycle."""
+    due = T0 + -(-params.tREFI // 4)
+
+    # Start the model just before the first burst, because nothing happens earlier
+    model = BfyModel(params, train_en=False, first_cycle=due + min(burst[5] for burst in genome) - 10)
+    model.set_t0(T0)
+    traffic = {req: [] for req in range(8)}
+    for req, write, addr, at in sorted(bursts_from(params, genome), key=lambda burst: burst[3]):
+        traffic[req].append(Burst(write, addr, 4, at=due + at))
+    run_model(model, traffic, due + 700, write_lag=write_lag, launch_lag=launch_lag)
+    latencies = [access.latency for access in model.completed
+                 if access.req == victim and access.klass == CLOSED_WRITE and abs(access.start - due) < 200]
+    return max(latencies, default=0)
+
+
+def mutate_bursts(genome, victim, rng):
+    genome = [list(burst) for burst in genome]
+    others = [index for index, burst in enumerate(genome) if burst[0] != victim]
+    choice = rng.randrange(10)
+    index = rng.choice(others)
+    burst = genome[index]
+    if choice == 0:
+        burst[5] += rng.choice((-3, -2, -1, 1, 2, 3))
+    elif choice == 1:
+        burst[1] ^= 1
+    elif choice == 2:
+        burst[2] ^= 1
+    elif choice == 3:
+        burst[3] = rng.choice(ROW_CHOICES)
+    elif choice == 4 and len(genome) < MAX_BURSTS:
+        added = list(burst)
+        added[5] += rng.randrange(-NEW_BURST_SPAN, NEW_BURST_SPAN + 1)
+        added[4] = rng.randrange(20, 120)
+        added[1] = rng.randrange(2)
+        if rng.random() < 0.3:
+            added[3] = rng.choice(ROW_CHOICES)
+        if rng.random() < 0.2:
+            added[2] ^= 1
+        genome.append(added)
+    elif choice == 5 and len(others) > 7:
+        del genome[index]
+    elif choice == 6:
+        step = rng.choice((-2, -1, 1, 2))
+        for other in genome:
+            if other[0] == burst[0]:
+                other[5] += step
+    elif choice == 7:
+        # Move the victim's two writes together, or the second one alone
+        own = sorted((other for other in genome if other[0] == victim), key=lambda other: other[5])
+        if rng.random() < 0.5:
+            step = rng.choice((-2, -1, 1, 2))
+            for other in own[1:]:
+                other[5] += step
+        else:
+            own[2][5] = max(own[1][5] + 1, own[2][5] + rng.choice((-1, 1)))
+    elif choice == 8:
+        step = rng.choice((-2, -1, 1, 2))
+        for other in genome:
+            if other[0] != victim and other[5] > 60:
+                other[5] += step
+    elif choice == 9:
+        step = rng.choice((-2, -1, 1, 2))
+        for other in genome:
+            if -100 < other[5] < 60:
+                other[5] += step
+    genome.sort(key=lambda burst: (burst[5], burst[0]))
+    return genome
+
+
+def search_bursts(params, victim, seed, iterations, start, write_lag=WRITE_LAG, log=print, on_better=None):
+    """Hill climb over the bursts themselves, from a pattern given as bursts.
+
+    Every burst of another requestor may move, change between read and write,
+    bank and row, or go, and new bursts may join, so that the search reaches
+    patterns that the genome of search() cannot express. The victim keeps
+    its three bursts, which may move. Moves that keep the latency are taken,
+    so that the climb can cross level ground.
+    """
+    rng = random.Random(seed)
+    best_genome = current = start
+    best = score = evaluate_bursts(params, victim, start, write_lag)
+    log(f"start: victim latency {best} cycles")
+    for step in range(iterations):
+        genome = mutate_bursts(current, victim, rng)
+        if rng.random() < 0.4:
+            genome = mutate_bursts(genome, victim, rng)
+        latency = evaluate_bursts(params, victim, genome, write_lag)
+        if latency >= score:
+            current, score = genome, latency
+            if latency > best:
+                best, best_genome = latency, genome
+                log(f"step {step}: victim latency {latency} cycles")
+                if on_better is not None:
+                    on_better(latency, genome)
+    return best, best_genome
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--set", default="ddr4_2933_jedec")
@@ -207,17 +329,30 @@ def main():
                         help="start from the pattern of --start moved to this victim (reset partition)")
     parser.add_argument("--late-only", action="store_true",
                         help="change only the bursts that arrive around the end of the refresh")
+    parser.add_argument("--bursts", action="store_true",
+                        help="search over the bursts of the --start pattern themselves (search_bursts)")
     parser.add_argument("--output", help="case file to write, by default the victim's own in dv/tests/cases")
     args = parser.parse_args()
+    if args.bursts and (not args.start or args.relabel or args.late_only):
+        parser.error("--bursts needs --start and takes neither --relabel nor --late-only")
     if args.output is None:
         args.output = case_path(args.victim)
     # Carry the commands that made the starting pattern, so that the chain can be run again from START
     start = START
     history = []
+    note = None
     if args.start:
         with open(args.start, encoding="utf-8") as handle:
             previous = json.load(handle)
-        start = genome_of(param_sets.load(args.set), previous)
+        note = previous.get("note")
+        if args.bursts:
+            # Keep what the earlier note says about the commands, but not about a genome, which this file lacks
+            kept = [sentence for sentence in (note or "").split(". ") if sentence and "genome" not in sentence]
+            note = ". ".join(kept + [BURSTS_NOTE]) + "."
+            start = explicit_of(param_sets.load(args.set), [(burst["port"], burst["write"], int(burst["addr"], 0),
+                                                              burst["at"]) for burst in previous["bursts"]])
+        else:
+            start = genome_of(param_sets.load(args.set), previous)
         if args.relabel:
             start = relabel(start, previous["victim"], args.victim)
         history = previous["generator"] if isinstance(previous["generator"], list) else [previous["generator"]]
@@ -225,7 +360,8 @@ def main():
                f"--iterations {args.iterations} --write-lag {args.write_lag}"
                + (f" --start {os.path.relpath(os.path.abspath(args.start), os.path.dirname(DV))}" if args.start else "")
                + (" --relabel" if args.relabel else "")
-               + (" --late-only" if args.late_only else ""))
+               + (" --late-only" if args.late_only else "")
+               + (" --bursts" if args.bursts else ""))
 
     params = param_sets.load(args.set)
     bound = BoundCalculator(params).table()[args.victim][CLOSED_WRITE]
@@ -234,22 +370,35 @@ def main():
             "description": ("Closed-write worst pattern around one refresh, generated by dv/model/worst_search.py "
                             "with the commands under generator, run in order, each starting from the file the one "
                             "before wrote; cycles are relative to the due cycle of the refresh"),
+        }
+        if note:
+            case["note"] = note
+        case.update({
             "generator": history + [command],
             "set": args.set,
             "victim": args.victim,
             "model_latency": best,
             "bound": bound,
-            "genome": list(genome),
-            "bursts": [{"port": req, "write": write, "addr": f"0x{addr:x}", "at": at}
-                       for req, write, addr, at in bursts_of(params, args.victim, genome)],
-        }
+        })
+        if args.bursts:
+            case["search"] = "bursts"
+            bursts = bursts_from(params, genome)
+        else:
+            case["genome"] = list(genome)
+            bursts = bursts_of(params, args.victim, genome)
+        case["bursts"] = [{"port": req, "write": write, "addr": f"0x{addr:x}", "at": at}
+                          for req, write, addr, at in bursts]
         with open(args.output, "w", encoding="utf-8") as handle:
             json.dump(case, handle, indent=1)
             handle.write("\n")
 
-    choices = LATE_CHOICES if args.late_only else None
-    best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, on_better=write_case,
-                          start=start, choices=choices)
+    if args.bursts:
+        best, genome = search_bursts(params, args.victim, args.seed, args.iterations, start, args.write_lag,
+                                     on_better=write_case)
+    else:
+        choices = LATE_CHOICES if args.late_only else None
+        best, genome = search(params, args.victim, args.seed, args.iterations, args.write_lag, on_better=write_case,
+                              start=start, choices=choices)
     write_case(best, genome)
     print(f"{args.set}: victim {args.victim} closed write {best} cycles, bound {bound}, ratio {best / bound:.3f}")
     print(f"written {os.path.relpath(args.output, os.getcwd())}")
