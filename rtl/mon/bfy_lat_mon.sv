@@ -34,13 +34,22 @@ module bfy_lat_mon
   // in flight, because each holds a line of its return or write buffer.
   localparam int unsigned MON_DEPTH = PORT_RBUF_LINES;
   localparam int unsigned MON_COUNT_W = $clog2(MON_DEPTH + 1);
+  localparam int unsigned MON_PTR_W = $clog2(MON_DEPTH);
+
+  // A waiting start counts the toggles of stamp bit 15, up to 3. Three mean
+  // an age of at least 65,540 cycles, over every bound, and fewer mean at
+  // most 98,306, which the 17-bit stamp difference still gives exactly.
+  localparam int unsigned TICK_BIT = AGE_W - 2;
+  localparam logic [1:0] TICKS_OLD = 2'd3;
 
   typedef struct packed {
     logic             closed;
     logic [AGE_W-1:0] stamp;
+    logic [1:0]       ticks;
   } mon_entry_t;
 
   logic       [      AGE_W-1:0]                                  stamp_q;
+  logic                                                          stamp_tick;
 
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  start_valid;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_valid;
@@ -66,11 +75,10 @@ module bfy_lat_mon
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_valid;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_pop;
   mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_head;
-  // verilator lint_off UNUSEDSIGNAL
-  // The FIFO flags are read only by the bound checker.
-  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_ready;
-  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count;
-  // verilator lint_on UNUSEDSIGNAL
+  mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_DEPTH-1:0] fifo_entry_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_PTR_W-1:0] fifo_wr_ptr_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_PTR_W-1:0] fifo_rd_ptr_q;
+  logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count_q;
 
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_valid_q;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  done_closed_q;
@@ -93,6 +101,8 @@ module bfy_lat_mon
     end
   end
 
+  assign stamp_tick = (stamp_q[TICK_BIT-1:0] == '1);
+
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
 
@@ -114,22 +124,44 @@ module bfy_lat_mon
           && (!head_valid_q[r][d] || (head_pop[r][d] && !fifo_valid[r][d]));
       assign head_load[r][d] = head_from_start[r][d] || fifo_pop[r][d];
       assign fifo_push[r][d] = start_valid[r][d] && !head_from_start[r][d];
-      assign fifo_in[r][d] = '{closed: sched_mon_start[r].acc_class[0], stamp: stamp_q - 1'b1};
+      assign fifo_in[r][d] = '{closed: sched_mon_start[r].acc_class[0], stamp: stamp_q - 1'b1, ticks: '0};
 
-      bfy_fifo #(
-          .WIDTH($bits(mon_entry_t)),
-          .DEPTH(MON_DEPTH)
-      ) u_start_fifo (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .wr_valid(fifo_push[r][d]),
-          .wr_ready(fifo_ready[r][d]),
-          .wr_data (fifo_in[r][d]),
-          .rd_valid(fifo_valid[r][d]),
-          .rd_ready(fifo_pop[r][d]),
-          .rd_data (fifo_head[r][d]),
-          .count   (fifo_count[r][d])
-      );
+      // queue the younger starts
+      assign fifo_valid[r][d] = (fifo_count_q[r][d] != '0);
+      assign fifo_head[r][d] = fifo_entry_q[r][d][fifo_rd_ptr_q[r][d]];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fifo_wr_ptr_q[r][d] <= '0;
+          fifo_rd_ptr_q[r][d] <= '0;
+          fifo_count_q[r][d]  <= '0;
+        end else begin
+          if (fifo_push[r][d]) begin
+            fifo_wr_ptr_q[r][d] <= (fifo_wr_ptr_q[r][d] == MON_PTR_W'(MON_DEPTH - 1)) ? '0
+                : fifo_wr_ptr_q[r][d] + 1'b1;
+          end
+          if (fifo_pop[r][d]) begin
+            fifo_rd_ptr_q[r][d] <= (fifo_rd_ptr_q[r][d] == MON_PTR_W'(MON_DEPTH - 1)) ? '0
+                : fifo_rd_ptr_q[r][d] + 1'b1;
+          end
+          if (fifo_push[r][d] != fifo_pop[r][d]) begin
+            fifo_count_q[r][d] <= fifo_push[r][d] ? fifo_count_q[r][d] + 1'b1 : fifo_count_q[r][d] - 1'b1;
+          end
+        end
+      end
+
+      // store starts and age their tick counts
+      for (genvar slot = 0; slot < MON_DEPTH; slot++) begin : g_slot
+        localparam logic [MON_PTR_W-1:0] SLOT_PTR = MON_PTR_W'(slot);
+
+        always_ff @(posedge clk) begin
+          if (fifo_push[r][d] && (fifo_wr_ptr_q[r][d] == SLOT_PTR)) begin
+            fifo_entry_q[r][d][slot] <= fifo_in[r][d];
+          end else if (stamp_tick && (fifo_entry_q[r][d][slot].ticks != TICKS_OLD)) begin
+            fifo_entry_q[r][d][slot].ticks <= fifo_entry_q[r][d][slot].ticks + 1'b1;
+          end
+        end
+      end : g_slot
 
       // advance the head and its age
       always_comb begin
@@ -144,7 +176,11 @@ module bfy_lat_mon
         if (fifo_pop[r][d]) begin
           head_closed_d[r][d]  = fifo_head[r][d].closed;
           head_counted_d[r][d] = 1'b0;
-          head_age_d[r][d]     = stamp_q - fifo_head[r][d].stamp + 1'b1;
+          if (fifo_head[r][d].ticks == TICKS_OLD) begin
+            head_age_d[r][d] = AGE_MAX;
+          end else begin
+            head_age_d[r][d] = stamp_q - fifo_head[r][d].stamp + 1'b1;
+          end
         end else if (head_from_start[r][d]) begin
           head_closed_d[r][d]  = sched_mon_start[r].acc_class[0];
           head_counted_d[r][d] = start_over[r][d];

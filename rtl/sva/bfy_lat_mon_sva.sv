@@ -20,10 +20,9 @@ module bfy_lat_mon_sva
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  head_first_over,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  start_over,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_push,
-    input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_ready,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_pop,
     input logic       [NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_valid,
-    input logic       [NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count
+    input logic       [NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count_q
 );
 
   // Start checking after the first reset, because a simulation may begin
@@ -89,14 +88,15 @@ module bfy_lat_mon_sva
 
       // start FIFO never overflows or underflows
       a_fifo_no_overflow :
-      assert property (@(posedge clk) disable iff (!checks_on) fifo_push[r][d] |-> fifo_ready[r][d]);
+      assert property (@(posedge clk) disable iff (!checks_on)
+          fifo_push[r][d] |-> (fifo_count_q[r][d] != MON_COUNT_W'(MON_DEPTH)));
 
       a_fifo_pop_valid :
       assert property (@(posedge clk) disable iff (!checks_on) fifo_pop[r][d] |-> fifo_valid[r][d]);
 
       a_fifo_behind_head :
       assert property (@(posedge clk) disable iff (!checks_on)
-          (fifo_count[r][d] != '0) |-> head_valid_q[r][d]);
+          (fifo_count_q[r][d] != '0) |-> head_valid_q[r][d]);
 
       // every completion has a started access
       a_done_has_start :
