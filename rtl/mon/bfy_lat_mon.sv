@@ -75,7 +75,7 @@ module bfy_lat_mon
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_valid;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_pop;
   mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0]                  fifo_head;
-  mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_DEPTH-1:0] fifo_entry_q;
+  mon_entry_t [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_DEPTH-1:0] fifo_entry;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_PTR_W-1:0] fifo_wr_ptr_q;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][  MON_PTR_W-1:0] fifo_rd_ptr_q;
   logic       [    NUM_REQ-1:0][   NUM_DIR-1:0][MON_COUNT_W-1:0] fifo_count_q;
@@ -128,7 +128,7 @@ module bfy_lat_mon
 
       // queue the younger starts
       assign fifo_valid[r][d] = (fifo_count_q[r][d] != '0);
-      assign fifo_head[r][d] = fifo_entry_q[r][d][fifo_rd_ptr_q[r][d]];
+      assign fifo_head[r][d] = fifo_entry[r][d][fifo_rd_ptr_q[r][d]];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -153,14 +153,17 @@ module bfy_lat_mon
       // store starts and age their tick counts
       for (genvar slot = 0; slot < MON_DEPTH; slot++) begin : g_slot
         localparam logic [MON_PTR_W-1:0] SLOT_PTR = MON_PTR_W'(slot);
+        mon_entry_t entry_q;
 
         always_ff @(posedge clk) begin
           if (fifo_push[r][d] && (fifo_wr_ptr_q[r][d] == SLOT_PTR)) begin
-            fifo_entry_q[r][d][slot] <= fifo_in[r][d];
-          end else if (stamp_tick && (fifo_entry_q[r][d][slot].ticks != TICKS_OLD)) begin
-            fifo_entry_q[r][d][slot].ticks <= fifo_entry_q[r][d][slot].ticks + 1'b1;
+            entry_q <= fifo_in[r][d];
+          end else if (stamp_tick && (entry_q.ticks != TICKS_OLD)) begin
+            entry_q.ticks <= entry_q.ticks + 1'b1;
           end
         end
+
+        assign fifo_entry[r][d][slot] = entry_q;
       end : g_slot
 
       // advance the head and its age
