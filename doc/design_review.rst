@@ -220,6 +220,18 @@ Found during design and test
      - ``dv/unit/sched`` test_queued_refresh_waits_rfc, ``dv/unit/refresh``
        test_refresh_queued_due and test_queued_refresh_delay, and the
        reference model's queued refresh case
+   * - F5
+     - An access that waited behind an older one of its requestor took its
+       age from its 17-bit start stamp when it became the oldest, so the age
+       wrapped after 131,071 cycles. A closed read that waited 131,272
+       cycles behind an open read was not counted and left 209 in
+       ``MAXLAT``, where 65,535 was due.
+     - Medium
+     - Every monitor FIFO entry counts the toggles of stamp bit 15 while it
+       waits, up to 3. An entry with 3 is at least 65,540 cycles old and
+       becomes the oldest with its age saturated. One with fewer is at most
+       98,306 cycles old and takes the exact stamp difference.
+     - ``dv/unit/datapath`` monitor_oldest_after_age_saturation
 
 Write data path without the line copy
 -------------------------------------

@@ -574,14 +574,15 @@ do its writes.
 
 The compare also runs in the completion cycle, so a latency of bound + 1 is
 counted. An access that becomes its requestor's oldest after its age has
-passed the bound is counted in that cycle. A ``BOUND`` write takes effect at
-once. When a requestor's oldest read and oldest write first exceed their
-bounds in the same cycle, ``VIOL_CNT`` rises by 2. ``CTRL.MON_EN`` gates only
-the violation count and ``VIOL``, and an access whose first excess falls
-while it is clear is never counted. ``VIOL`` and ``VIOL_CNT`` change 2 cycles
-after the first excess, ``MAXLAT`` 2 cycles after the completion and
-``REF_MAX`` 1 cycle after the REF. ``MON_CLEAR`` takes effect at the end of
-its cycle, and an update in the same cycle is kept.
+passed the bound is counted in that cycle, however long it has waited. A
+``BOUND`` write takes effect at once. When a requestor's oldest read and
+oldest write first exceed their bounds in the same cycle, ``VIOL_CNT`` rises
+by 2. ``CTRL.MON_EN`` gates only the violation count and ``VIOL``, and an
+access whose first excess falls while it is clear is never counted.
+``VIOL`` and ``VIOL_CNT`` change 2 cycles after the first excess,
+``MAXLAT`` 2 cycles after the completion and ``REF_MAX`` 1 cycle after the
+REF. ``MON_CLEAR`` takes effect at the end of its cycle, and an update in
+the same cycle is kept.
 
 A black-box testbench computes each latency from the port events and DFI as
 follows. An access's entry cycle is two cycles after its stream entry (see
