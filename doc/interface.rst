@@ -1052,4 +1052,38 @@ Interrupt
 ~~~~~~~~~
 
 ``irq`` is high while any ``ERR`` bit with its ``ERR_IRQ_EN`` bit set, or any
-``VIOL`` bit with its ``VIOL_IRQ_EN`` bit set, is high.
+``VIOL`` bit with its ``VIOL_IRQ_EN`` bit set, is high. It is registered, so
+it follows these bits 1 cycle late. ``irq`` is high in cycle ``c + 1``
+exactly when a read in cycle ``c`` would find such a bit and its enable set.
+``IRQ_STATUS`` reads ``irq`` as driven.
+
+A register write takes effect at the end of one cycle ``W``, and a read
+returns the register values of one cycle. No port shows that cycle. It lies
+after the first ``clk`` cycle in which ``apb_psel`` is high for the transfer
+and no later than the cycle in which the transfer completes.
+
+The table gives the cycles for a bit whose enable bit is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Register bit
+     - ``irq``
+   * - First excess of an access in cycle ``E``
+     - ``VIOL`` bit set from ``E + 2``
+     - high from ``E + 3``
+   * - REF on DFI in cycle ``R`` with a due-to-REF delay over
+       ``REF_LIMIT``
+     - ``ERR.REF_LATE`` set from ``R + 2``
+     - high from ``R + 3``
+   * - W1C write of ``ERR`` or ``VIOL`` in cycle ``W`` that clears the last
+       set bit with its enable set
+     - bit clear from ``W + 1``
+     - low from ``W + 2``
+   * - ``ERR_IRQ_EN`` or ``VIOL_IRQ_EN`` write in cycle ``W``
+     - enable changed from ``W + 1``
+     - changed from ``W + 2``
+
+A bit that an event sets from ``W + 1`` stays set after a W1C write in cycle
+``W``, because a set wins over a clear.

@@ -14,6 +14,7 @@ READ_CLASSES = (regs.CLASS_OPEN_RD, regs.CLASS_CLOSED_RD)
 WRITE_CLASSES = (regs.CLASS_OPEN_WR, regs.CLASS_CLOSED_WR)
 SATURATE = 0xFFFF
 VIOL_DELAY = 2
+IRQ_DELAY = 1
 
 
 class Problems(list):
@@ -113,7 +114,7 @@ async def test_read_and_write_exceed_in_one_cycle(dut):
 
 @cocotb.test()
 async def test_irq_with_first_excess(dut):
-    """irq rises in the cycle in which VIOL changes, 2 cycles after the first excess of a read over its bound."""
+    """irq rises 1 cycle after VIOL changes, so 3 cycles after the first excess of a read over its bound."""
     env, probe, calculated = await model_setup(dut, "ddr4_2933_jedec")
     problems = Problems()
     rng = random.Random(730)
@@ -130,21 +131,34 @@ async def test_irq_with_first_excess(dut):
         await env.write_reg(f"BOUND[{port}][{klass}]", bound)
     env.cycle_listeners.append(watch_irq)
     read, write = await read_write_pair(env, probe, port, rng, 11, 21)
-    env.cycle_listeners.remove(watch_irq)
     excess = first_excess(read, bound)
     assert excess is not None, f"stimulus missed: read latency {read.latency} at or under {bound}"
     problems.check(first_excess(write, calculated[port][write.klass]) is None, f"stimulus: the write is over its bound, {write}")
     env.log.info("first excess in cycle %d, irq high from cycle %s", excess, irq_high[0] if irq_high else None)
-    problems.check(irq_high[:1] == [excess + VIOL_DELAY],
-                   f"irq rose in cycle {irq_high[0] if irq_high else None}, expected in cycle {excess + VIOL_DELAY}, "
-                   f"when VIOL changes 2 cycles after the first excess in cycle {excess}")
+    rise = excess + VIOL_DELAY + IRQ_DELAY
+    problems.check(irq_high[:1] == [rise],
+                   f"irq rose in cycle {irq_high[0] if irq_high else None}, expected in cycle {rise}, 1 cycle after "
+                   f"VIOL changes 2 cycles after the first excess in cycle {excess}")
     problems.check(not probe.mismatch_count, probe.report())
     count = await env.read_reg(f"VIOL_CNT[{port}]")
     problems.check(count == 1, f"VIOL_CNT[{port}] reads {count}, expected 1")
 
     for klass in READ_CLASSES:
         await env.write_reg(f"BOUND[{port}][{klass}]", calculated[port][klass])
+
+    # The W1C write takes effect in a cycle W after the first cycle of its
+    # transfer and no later than its completion, and irq falls in W + 2.
+    # env.cycle can still show the cycle before the completion.
+    write_first = env.cycle
     await env.write_reg("VIOL", 1 << port)
+    write_last = env.cycle + 1
+    await env.cycles(IRQ_DELAY + 3)
+    env.cycle_listeners.remove(watch_irq)
+    fall = irq_high[-1] + 1 if irq_high else None
+    env.log.info("VIOL W1C transfer in cycles %d to %d, irq low from cycle %s", write_first, write_last, fall)
+    problems.check(fall is not None and write_first + 3 <= fall <= write_last + 2,
+                   f"irq fell in cycle {fall}, expected 2 cycles after the W1C write, in cycles {write_first + 3} "
+                   f"to {write_last + 2}")
     assert not problems, "\n".join(problems)
     await env.final_checks()
 
