@@ -88,7 +88,6 @@ module bfy_lat_mon
   logic       [    NUM_REQ-1:0][ NUM_CLASS-1:0][      LAT_W-1:0] maxlat_q;
   logic       [    NUM_REQ-1:0][VIOL_CNT_W-1:0]                  viol_cnt_d;
   logic       [    NUM_REQ-1:0][VIOL_CNT_W-1:0]                  viol_cnt_q;
-  logic       [    NUM_REQ-1:0]                                  viol_set_q;
   logic       [REF_DELAY_W-1:0]                                  ref_max_d;
   logic       [REF_DELAY_W-1:0]                                  ref_max_q;
   logic                                                          ref_late_q;
@@ -278,24 +277,24 @@ module bfy_lat_mon
     if (!rst_n) begin
       maxlat_q   <= '0;
       viol_cnt_q <= '0;
-      viol_set_q <= '0;
       ref_max_q  <= '0;
       ref_late_q <= 1'b0;
     end else begin
       maxlat_q   <= maxlat_d;
       viol_cnt_q <= viol_cnt_d;
       ref_max_q  <= ref_max_d;
-      for (int unsigned r = 0; r < NUM_REQ; r++) begin
-        viol_set_q[r] <= |viol_hit_q[r];
-      end
       ref_late_q <= sched_mon_ref_done && (sched_mon_ref_delay > cfg_ref_limit);
     end
   end
 
   assign mon_regs_maxlat   = maxlat_q;
   assign mon_regs_viol_cnt = viol_cnt_q;
-  assign mon_regs_viol_set = viol_set_q;
   assign mon_regs_ref_max  = ref_max_q;
   assign mon_regs_ref_late = ref_late_q;
+
+  // The register file keeps VIOL, so pass the hit straight on to set it in the cycle the count rises.
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_viol_set
+    assign mon_regs_viol_set[r] = |viol_hit_q[r];
+  end
 
 endmodule

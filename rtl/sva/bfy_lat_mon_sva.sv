@@ -119,7 +119,9 @@ module bfy_lat_mon_sva
         regs_mon_clear
     ) && (mon_regs_viol_cnt[r] != $past(
         mon_regs_viol_cnt[r]
-    )) |-> mon_regs_viol_set[r] && (mon_regs_viol_cnt[r] > $past(
+    )) |-> $past(
+        mon_regs_viol_set[r]
+    ) && (mon_regs_viol_cnt[r] > $past(
         mon_regs_viol_cnt[r]
     )));
   end : g_req
@@ -127,7 +129,7 @@ module bfy_lat_mon_sva
   // the count only moves while the monitor is enabled
   a_viol_needs_en :
   assert property (@(posedge clk) disable iff (!checks_on) (mon_regs_viol_set != '0) |-> $past(
-      cfg_mon_en, 2
+      cfg_mon_en
   ));
 
 endmodule

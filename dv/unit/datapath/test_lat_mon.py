@@ -107,13 +107,16 @@ def monitor_model(stim):
             maxlat = [[0] * NUM_CLASS for _ in range(NUM_REQ)]
             ref_max = 0
             changed = True
-        viol_set = 0
         if update in viol_by_cycle:
             counts = list(counts)
             for req in viol_by_cycle[update]:
                 counts[req] = min(counts[req] + 1, CNT_MAX)
-                viol_set |= 1 << req
             changed = True
+
+        # VIOL is set a cycle ahead of the count, so that the register file shows both together
+        viol_set = 0
+        for req in viol_by_cycle.get(cycle, ()):
+            viol_set |= 1 << req
         if update in max_by_cycle:
             maxlat = [list(row) for row in maxlat]
             for req, acc_class, latency in max_by_cycle[update]:
@@ -196,7 +199,7 @@ async def monitor_hung_access(dut):
     first = 10 + 41 + 2
     assert expected[first - 1]["viol_cnt"][3] == 0 and expected[first]["viol_cnt"][3] == 1
     assert expected[249]["viol_cnt"][3] == 1, "model: counted before completion"
-    assert expected[first]["viol_set"] == 1 << 3
+    assert expected[first - 1]["viol_set"] == 1 << 3
     assert expected[399]["viol_cnt"][3] == 2, "model: the second read is counted once when it becomes oldest"
     assert expected[399]["maxlat"][3][1] == 248
 
