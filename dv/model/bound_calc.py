@@ -6,6 +6,7 @@ import sys
 NUM_REQ = 8
 NUM_CLASS = 4
 BOUND_MAX = 0xFFFF
+MIN_TRFC = 8
 T_RRD_S_MIN = 4
 ACT_TO_ACT_MIN = 13
 
@@ -553,6 +554,11 @@ class BoundCalculator:
         if req not in self.active:
             return BOUND_MAX
         write = klass >= 2
+
+        # The first ACT after a refresh enters the FIFO no earlier than 8 clocks after the REF's cycle starts, and the
+        # analysis takes it at REF + tRFC, so a shorter tRFC is outside it.
+        if self.p.tRFC < MIN_TRFC:
+            raise BoundRangeError(f"tRFC is {self.p.tRFC} clocks, below the {MIN_TRFC} clocks the analysis assumes")
         if klass % 2 == 0:
             value = self.open_bound(req, write, terms)
         else:

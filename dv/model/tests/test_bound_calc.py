@@ -68,6 +68,14 @@ def test_refuses_bound_over_one_refresh(set_name):
     assert not BoundCalculator(tight).valid()
 
 
+def test_refuses_short_trfc():
+    """A tRFC below 8 clocks lets the first ACT after a refresh enter later than the analysis takes it."""
+    params = param_sets.load("short_timing")
+    assert BoundCalculator(params.copy(tRFC=8)).valid()
+    with pytest.raises(BoundRangeError, match="tRFC is 7 clocks"):
+        BoundCalculator(params.copy(tRFC=7)).table()
+
+
 def test_more_requestors_never_lower():
     params = param_sets.load("ddr4_2933_jedec")
     masks = list(params.part)
