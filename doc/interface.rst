@@ -787,10 +787,12 @@ write.
 or before the first initialization (``STATUS.INIT_DONE`` and
 ``STATUS.INIT_BUSY`` both clear).
 
-A write reaches the core through the APB crossing and takes effect there in
-one ``clk`` cycle, its *core cycle*. No port shows it. It lies after the
-first ``clk`` cycle in which ``apb_psel`` is high for the transfer and no
-later than the cycle of the transfer's completion. Effects that this
+A transfer reaches the core through the APB crossing and is performed there
+in one ``clk`` cycle, its *core cycle*. A write takes effect at the end of
+that cycle, and a read returns the register values of that cycle. No port
+shows it. It lies after the first ``clk`` cycle in which ``apb_psel`` is
+high for the transfer and no later than the cycle of the transfer's
+completion. Effects that this
 specification times from a write, such as the rise of ``dfi_init_start``
 and the start of a reconfiguration, count from its core cycle.
 
@@ -1066,12 +1068,8 @@ it follows these bits 1 cycle late. ``irq`` is high in cycle ``c + 1``
 exactly when a read in cycle ``c`` would find such a bit and its enable set.
 ``IRQ_STATUS`` reads ``irq`` as driven.
 
-A register write takes effect at the end of one cycle ``W``, and a read
-returns the register values of one cycle. No port shows that cycle. It lies
-after the first ``clk`` cycle in which ``apb_psel`` is high for the transfer
-and no later than the cycle in which the transfer completes.
-
-The table gives the cycles for a bit whose enable bit is set.
+The table gives the cycles for a bit whose enable bit is set. ``W`` is the
+core cycle of a write (see Registers).
 
 .. list-table::
    :header-rows: 1
