@@ -680,8 +680,10 @@ delays only accesses that start before its pending time ends, so an access
 that finishes within such a bound is done before the next refresh falls due.
 At the reset values ``P`` is 180 cycles and the largest supported bound is
 2,680 cycles (checked by ``make test``). The bound calculator refuses a
-parameter set that would need a larger bound. You can still program a
-larger ``BOUND`` value, but the analysis does not cover it.
+parameter set that would need a larger bound, and one with ``tRFC`` below 8
+clocks, because the first ACT after a refresh cannot enter the FIFO before
+8 clocks after the REF's cycle begins. You can still program a larger
+``BOUND`` value, but the analysis does not cover it.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
