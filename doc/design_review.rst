@@ -232,6 +232,14 @@ Found during design and test
        becomes the oldest with its age saturated. One with fewer is at most
        98,306 cycles old and takes the exact stamp difference.
      - ``dv/unit/datapath`` monitor_oldest_after_age_saturation
+   * - F6
+     - The monitor registered its violation flag once more than its count,
+       so ``VIOL`` changed 3 cycles after the first excess, one cycle after
+       ``VIOL_CNT``, and ``irq`` rose a cycle late.
+     - Low
+     - The monitor passes its registered hit straight to the register file,
+       which sets ``VIOL`` in the cycle the count rises.
+     - ``test_spec_monitor`` test_irq_with_first_excess
 
 Write data path without the line copy
 -------------------------------------
