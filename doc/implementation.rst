@@ -170,12 +170,17 @@ B   Merge the registered start event, the queued refresh PREA and the refresh
 C   Merge the write path that reads lines from the port buffers
 D   Cross the core reset into pclk from a flop of its own instead of the core
     reset net, and move the bridge mutant rows to their lines
+E   Merge the monitor's exact age past 131,071 cycles, VIOL with the count,
+    and the irq timing
 === ==========================================================================
 
-D is today's RTL. It differs from C only by one flop in
-``bfy_apb_bridge``, which takes the core reset into ``pclk`` from a flop of
-its own, so the figures of every other unit on C hold for D.
-``bfy_regs`` and ``bfy_rdata_path`` are the same in A, B, C and D.
+E is today's RTL. It differs from D only in ``bfy_lat_mon``, whose start
+FIFO now keeps a small age count per entry and whose violation flag reaches
+the register file a cycle earlier, so the figures of every other unit on D
+hold for E. D differs from C only by one flop in ``bfy_apb_bridge``, which
+takes the core reset into ``pclk`` from a flop of its own, so the figures of
+every unit but that one on C hold for D. ``bfy_regs`` and
+``bfy_rdata_path`` are the same in A to E.
 
 Synthesis
 ~~~~~~~~~
@@ -184,14 +189,14 @@ Synthesis
 Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
-``bfy_dmc_top``              D   570,667 79,368  851.5    35.9    1,404.4  28.3
+``bfy_dmc_top``              E   573,500 79,651  763.5    35.9    1,364.1  30.8
 ``bfy_sched`` (8 requestors) C   44,482  5,377   651.2    64.5    1,307.8  35.3
 ``bfy_axi_port``             C   60,488  8,504   443.1    75.4    496.2    35.9
 ``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3
 ``bfy_regs``                 C   8,140   1,016   469.8    56.0    509.7    36.6
 ``bfy_apb_bridge``           D   693     111     1,793.7  63.1    1,857.5  30.8
-``bfy_lat_mon``              C   26,740  3,527   1,125.6  56.9    1,525.7  39.0
+``bfy_lat_mon``              E   28,207  3,704   1,091.7  56.7    1,510.8  40.7
 ============================ === ======= ======= ======== ======= ======== =======
 
 Reading write lines from the port buffers instead of copying them took
@@ -207,13 +212,17 @@ to ``regs_port_open`` and ``regs_port_open`` to ``s_axi_arready``). On A,
 before the staging was removed, one port had 58,209 cells (8,301 um2), and
 on B the scheduler had 44,628 cells and +613.4 ps of WC setup slack.
 
-The full design meets 2,727 ps at both corners after synthesis on D. Its
-worst WC setup path runs from the AXI input ``axi3_arsize`` through the
-burst arithmetic of the port's read front end to ``u_rd_front.burst_q``, so
+The full design meets 2,727 ps at both corners after synthesis on E. Its
+worst WC setup path runs from the AXI input ``axi6_awsize`` through the
+burst arithmetic of the port's write front end to ``u_wr_front.burst_q``, so
 it depends on the 30% input budget. Every path that crosses a unit
 feed-through is timed end to end in the full design and therefore has at
-least 851.5 ps of slack at WC. Yosys took 4,655 s of wall time for 1,916 s
-of processor time on a shared machine, with a peak of 2.0 GB.
+least 763.5 ps of slack at WC. Yosys took 1,866 s of wall time for 1,712 s
+of processor time on a shared machine, with a peak of 2.1 GB. On D the full
+design had 570,667 cells and +851.5 ps of WC setup slack, with its worst
+path from ``axi3_arsize`` into the read front end of its port. The ports
+are the same in D and E, so the worst path moved with the mapping of the
+whole netlist, not with a change of the port.
 
 On C, the first timing of ``make synth`` failed with -45,207.0 ps on two
 endpoints. The crossing bound from ``clk`` to ``pclk`` was timed as a
@@ -242,8 +251,8 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
 ``bfy_wdata_path``  D   yes    0   44.3     68.7    606.2    26.6    24,178 2,332
 ``bfy_sched``       D   yes    0   -4.9     81.5    1,016.8  36.9    54,164 6,047
-``bfy_lat_mon``     D   yes    0   832.9    84.2    1,402.0  38.1    30,453 3,800
-``bfy_axi_port``    D   no
+``bfy_lat_mon``     E   yes    0   721.3    83.1    1,360.5  37.9    31,978 3,992
+``bfy_axi_port``    D   yes    0   113.5    79.2    348.2    36.3    75,406 9,799
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
 Cells and area in this table are the instances of the routed unit, with
@@ -265,18 +274,19 @@ buffers, 16.3% of the unit's area. The last endpoint it repaired was a
 Its first two
 attempts stopped in pin placement, because the unit has 5,440 ports and the
 die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
-so its core utilization is now 8%. ``bfy_lat_mon`` on D passes ``make pnr``
-as well, with 2,637 timing repair buffers after routing. A layout of
+so its core utilization is now 8%. ``bfy_lat_mon`` on E passes ``make pnr``
+as well, with 2,830 timing repair buffers after routing. On D it passed with
+30,453 cells, 3,800 um2 and +832.9 ps of WC setup slack. A layout of
 ``bfy_sched`` on B was stopped in global placement when C changed the
 scheduler.
 
-A layout of ``bfy_axi_port`` on D went through global routing with +75.5 ps
-of WC setup slack, a minimum clock period of 2,403.9 ps, no hold violation
-left after the repair, and 73,115 cells in 9,799 um2 at 52% utilization
-(``5_global_route.rpt``). It was ended at the start of detailed routing,
-because the flow needs about 18 GB there and the scheduler's detailed
-routing held 16 GB of the machine's 23 GB at the time, so the port has no
-routed figure.
+``bfy_axi_port`` on D passes ``make pnr``, at 52% utilization with 17,222
+timing repair buffers and a minimum clock period of 2,316.9 ps
+(``6_report.json``). After global routing it had +75.5 ps of WC setup
+slack. Its first layout on D was ended at the start of detailed routing,
+because the scheduler's detailed routing held 16 GB of the machine's 23 GB
+at the time. The detailed routing was then resumed from the global-route
+database alone and took 1 hour 28 minutes with a peak of 21.0 GB.
 
 A layout of ``bfy_sched`` on D is routed with no router DRC violation, but
 it misses the WC setup check by 4.9 ps on two endpoints, so it does not pass
@@ -305,7 +315,8 @@ drain, so it is not the fix. The fix that keeps every cycle gives the
 generators the bank timers' open state from before the initialization
 clear. It is not made yet, because it moves mutant rows of ``bfy_cmd_gen``
 and ``bfy_bank_timer``, needs the equivalence proof of row 25 again, and
-needs the scheduler's layout again.
+needs the scheduler's layout again, whose detailed routing alone takes over
+2 hours on this machine and cannot run beside another unit's.
 
 Feed-throughs
 ~~~~~~~~~~~~~
@@ -350,11 +361,10 @@ target, and it gives no delay.
 Not done
 --------
 
-* ``make pnr`` has not passed. On D, ``bfy_rdata_path``, ``bfy_regs``,
-  ``bfy_apb_bridge``, ``bfy_wdata_path`` and ``bfy_lat_mon`` are routed and
-  pass. ``bfy_sched`` is routed but misses WC setup by 4.9 ps on an input
-  path, and the ``bfy_axi_port`` layout was ended at the start of detailed
-  routing for lack of memory.
+* ``make pnr`` has not passed. ``bfy_rdata_path``, ``bfy_regs``,
+  ``bfy_apb_bridge``, ``bfy_wdata_path``, ``bfy_axi_port`` and
+  ``bfy_lat_mon`` are routed and pass on today's RTL. ``bfy_sched`` is
+  routed but misses WC setup by 4.9 ps on an input path.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 

@@ -135,7 +135,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 93.4%, 90.7%, 90.2%, 91.7%, 92.0%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +851.5 ps WC setup and +35.9 ps WC hold after synthesis (570,667 cells); read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup); scheduler routed at -4.9 ps WC setup on an input path, port laid out to global routing only (both listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed at -4.9 ps WC setup on an input path (listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (476 of 476 points) | `make test coverage` |
 | RTL branch coverage | 90% | 99.0% (505 of 510 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
@@ -148,7 +148,6 @@ are also listed in `dv/known_issues.txt`.
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built, with the reason for each. The open item is the
-layout (`make pnr` has routed six of seven units on today's RTL, five of
-them with no negative slack, while the scheduler misses WC setup by 4.9 ps
-on an input path and `bfy_axi_port` has been laid out only to global
-routing).
+layout. `make pnr` has routed every unit on today's RTL, and six of the
+seven pass, while the scheduler misses WC setup by 4.9 ps on an input path
+that is false in the unit and does not exist in the full design.
