@@ -759,10 +759,8 @@ workers while a layout run loaded the machine (load average 14 to 16).
      - 12,780
      - pass
 
-``test_spec_monitor`` was last run on its own with ``python3
-dv/run_tests.py -k 'test_spec_monitor*' --no-unit -j 2``, which no make
-target runs on its own. Its three jobs took 19 s of wall time at a load
-average of about 15.
+The figures below come from a run of the whole top-level suite with
+``python3 dv/run_tests.py --no-unit -j 2`` on today's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -775,8 +773,8 @@ average of about 15.
      - 7,736
      - pass
    * - ``test_spec_monitor.test_irq_with_first_excess``
-     - 5,966
-     - fail, known issue
+     - 7,454
+     - pass
    * - ``test_spec_monitor.test_mon_clear_among_updates``
      - 11,706
      - pass
@@ -1317,12 +1315,10 @@ counts every read data clock.
 Results
 -------
 
-The figures below were measured by ``make test coverage``, on the RTL
-after the field functions of ``bfy_regs`` and ``mrs_register`` of
-``bfy_refresh`` were rewritten to return once and before the write path was
-changed to read lines from the port buffers. Every unit runner and all 66
-top-level test jobs passed in that run, and every runner's stamp matched
-the sources.
+The figures below were measured by ``make test coverage`` in ``.ci/run``
+on today's tree, from a clean clone on 6 CPUs shared with a unit layout and
+the netlist check. Every unit runner and every top-level test job passed,
+and every runner's stamp matched the sources.
 
 .. list-table::
    :header-rows: 1
@@ -1335,29 +1331,27 @@ the sources.
      - 8 of 8
      - 24 of 24
    * - Scheduler (``rtl/sched``)
-     - 170 of 170
-     - 201 of 204 (98.5%)
+     - 174 of 174
+     - 210 of 210
    * - AXI port and address mapper (``rtl/port``)
-     - 75 of 75
-     - 112 of 112
+     - 72 of 72
+     - 106 of 106
    * - Data paths (``rtl/datapath``)
-     - 48 of 48
-     - 56 of 56
+     - 49 of 49
+     - 64 of 64
    * - Latency monitor (``rtl/mon``)
-     - 11 of 11
-     - 25 of 28 (89.3%)
+     - 13 of 13
+     - 46 of 46
    * - APB bridge and register file (``rtl/regs``)
-     - 161 of 161
-     - 76 of 76
+     - 162 of 162
+     - 78 of 78
    * - Total
-     - 473 of 473 (100.0%)
-     - 494 of 500 (98.8%)
+     - 478 of 478 (100.0%)
+     - 528 of 528 (100.0%)
 
-All 85 cover points were hit, and the line and branch targets are met. On
-8 cores shared with other jobs (load average 24 to 70, with ``make formal``
-and ``make mutants`` running beside it) the unit runners took 42.5 minutes
-and the top level 39.4 minutes, most of it in its C++ build. The report
-itself took 4 s. It has not been timed on an unloaded machine.
+All 85 cover points were hit, and the line and branch targets are met. The
+unit runners took 231 s and the top level 417 s with its C++ build. The
+report itself took 6 s.
 
 The exclusions in ``dv/coverage_exclusions.txt`` remove 8 line points:
 the constant function ``part_reset`` of ``bfy_regs``, which runs only at
@@ -1369,43 +1363,35 @@ excluded.
 Gaps and weaknesses
 -------------------
 
-Missed branch points. The full run under Results missed six branch points.
-Coverage runs of two unit runners alone (``python3 scripts/coverage.py
---runner datapath`` and ``--runner refresh``, no make target) now hit all 28
-branch points of ``bfy_lat_mon`` and all 86 of ``bfy_refresh``. A second
-run of the older tests alone on the same builds shows where the new ones
-come from. The three of ``bfy_lat_mon`` (head age held at its maximum, a
-latency saturated to 16 bits, ``VIOL_CNT`` saturating) are reached only by
-the new ``test_lat_mon`` saturation cases. The REF in the due cycle of the
-next refresh is already reached by ``test_refresh.test_queued_refresh_delay``,
-and ``test_refresh.test_ref_in_due_cycle_with_one_owed`` adds no branch
-point. The empty arm for a refresh falling due while two are owed is
-reached by ``test_refresh.test_refresh_due_with_two_owed`` and
+Branch points reached by the saturation and refresh queue tests. Coverage
+runs of two unit runners alone (``python3 scripts/coverage.py --runner
+datapath`` and ``--runner refresh``, no make target) and a second run of the
+older tests alone on the same builds show where they come from. The three
+of ``bfy_lat_mon`` (head age held at its maximum, a latency saturated to 16
+bits, ``VIOL_CNT`` saturating) are reached only by the ``test_lat_mon``
+saturation cases. The REF in the due cycle of the next refresh is already
+reached by ``test_refresh.test_queued_refresh_delay``. The empty arm for a
+refresh falling due while two are owed is reached by
+``test_refresh.test_refresh_due_with_two_owed`` and
 ``test_refresh.test_refresh_delay_saturates`` in the build without the
 checker, and by ``test_refresh.test_queue_bound_at_third_due`` in the cycle
-of its stop. The due-to-REF delay saturating at its maximum is reached only
-by ``test_refresh.test_refresh_delay_saturates``. Coverage runs of each of
-the two tests without the checker alone show one branch point (a ``?:`` at
-line 161 of ``bfy_refresh``) that this test reaches and
-``test_refresh_due_with_two_owed`` misses, and the refresh tests under the
-checker miss it too. It is taken to be the saturation from that, and the
-RTL line itself was not read. The refresh runner's coverage run misses one
-line point of ``bfy_refresh`` (a ``case`` arm at line 375), which was not
-looked into further. The figures under Results were not measured again,
-and none of the six branch points is missed by the unit runs.
+of its stop. The due-to-REF delay saturating at its maximum (a ``?:`` at
+line 161 of ``bfy_refresh``) is reached only by
+``test_refresh.test_refresh_delay_saturates``.
 
-Findings of the saturation and refresh queue tests. Each failing test is
-listed in ``dv/known_issues.txt``.
+Findings of the saturation and refresh queue tests.
 
-* ``test_lat_mon.monitor_oldest_after_age_saturation`` fails. A read that
-  waits more than 131,071 cycles behind an older read of its requestor is
-  not counted in the cycle in which it becomes the oldest, and its
-  ``MAXLAT`` reads 209 (131,281 cycles less 2^17) instead of the saturated
-  65,535. An oldest access alone saturates correctly.
-* ``test_spec_monitor.test_irq_with_first_excess`` fails. ``irq`` rises 4
-  cycles after the first excess, not 2. The specification has ``VIOL``
-  change 2 cycles after the first excess and ``irq`` high while a ``VIOL``
-  bit and its enable are high, and it gives ``irq`` no latency of its own.
+* ``test_lat_mon.monitor_oldest_after_age_saturation`` failed. A read that
+  waited more than 131,071 cycles behind an older read of its requestor was
+  not counted in the cycle in which it became the oldest, and its
+  ``MAXLAT`` read 209 (131,281 cycles less 2^17) instead of the saturated
+  65,535. The monitor now keeps an age count per waiting entry, and the
+  test passes (design review F5).
+* ``test_spec_monitor.test_irq_with_first_excess`` failed. ``VIOL`` changed
+  3 cycles after the first excess, a cycle after ``VIOL_CNT``, and ``irq``
+  rose a cycle after that. The monitor now sets ``VIOL`` with the count,
+  the specification gives the ``irq`` timing (Interrupt), and the test
+  passes (design review F6).
 * A refresh that falls due while one is pending and another is held is a
   configuration error under the specification, which ``a_queue_bound``
   reports. ``test_refresh.test_refresh_due_with_two_owed`` and
@@ -1416,7 +1402,7 @@ listed in ``dv/known_issues.txt``.
   the same cycle count. ``test_refresh.test_ref_in_due_cycle_with_one_owed``
   takes the REF as placed first, so the refresh falling due is held and
   served, and the design agrees.
-* ``REF_MAX`` is not called saturating in the register table, unlike
+* ``REF_MAX`` is now called saturating in the register table, like
   ``MAXLAT`` and ``VIOL_CNT``. ``test_refresh.test_refresh_delay_saturates``
   expects the engine's 16-bit delay output to saturate at 65,535, and it
   does. A delay saturated this way is not over ``REF_LIMIT`` at its reset

@@ -92,21 +92,19 @@ Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME. On the final
-tree, on 6 CPUs with no other build running, the whole test command took
-1,610 s, split as below. On 2 CPUs (`taskset -c 0,1`) the tree before the
-last test and document changes reached the end of `make formal` after
-2,040 s and was stopped in `make mutants`, and an earlier tree without the
-specification tests took 3,077 s in full.
+tree, on 6 CPUs shared with a unit layout and the netlist check, the whole
+run took 1,777 s, split as below. On 2 CPUs (`taskset -c 0,1`) an earlier
+tree without the specification tests took 3,077 s in full.
 
 | Target, 6 CPUs | Time |
 |---|---|
-| Package installation, `make lint` and `make elab` | 41 s |
-| `make test`, unit runners built with coverage | 164 s |
-| `make test`, model and environment pytest suites | 395 s |
-| `make test`, top level with its build | 371 s |
-| `make coverage`, from the test data | 5 s |
-| `make formal` | 97 s |
-| `make mutants`, 30 rows with 4 eqy proofs | 537 s |
+| Package installation, `make lint` and `make elab` | 36 s |
+| `make test`, unit runners built with coverage | 231 s |
+| `make test`, model and environment pytest suites | 408 s |
+| `make test`, top level with its build | 417 s |
+| `make coverage`, from the test data | 6 s |
+| `make formal` | 110 s |
+| `make mutants`, 30 rows with 4 eqy proofs | 569 s |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
@@ -136,8 +134,8 @@ are also listed in `dv/known_issues.txt`.
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 93.4%, 90.7%, 90.2%, 91.7%, 92.0%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
 | Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed at -4.9 ps WC setup on an input path (listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
-| RTL line coverage | 90% | 100.0% (476 of 476 points) | `make test coverage` |
-| RTL branch coverage | 90% | 99.0% (505 of 510 points) | `make test coverage` |
+| RTL line coverage | 90% | 100.0% (478 of 478 points) | `make test coverage` |
+| RTL branch coverage | 90% | 100.0% (528 of 528 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
 | Scheduler proofs, two requestors and four banks | timing legality and bounded progress proved | 15 of 15 proof tasks pass with no depth limit, progress bound 300 cycles from generator entry, and the 4 simulation runs of the same properties pass | `make formal` |
 | Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass: 51 control outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 570,667 cells) | `make netlist` |
