@@ -380,8 +380,9 @@ platform folder under ``FLOW_HOME``, read in place. Both checks run in
 Icarus Verilog 13. The target runs outside CI and prints each step with its
 run time, and during the top-level test it repeats the simulated clk cycle
 every 10 minutes. It fails when the netlist, the cell models, ``iverilog``
-or ``vvp`` are missing, when a check fails or prints no result line, and
-when a step does not end within 4 hours. It also fails after the compile
+or ``vvp`` are missing, when a check fails or prints no result line, when
+the top-level test's process ends with an error even though its results
+file shows a pass, and when a step does not end within 4 hours. It also fails after the compile
 when Icarus reports that it leaves the delayed clock and data signals of the
 cell models' timing checks undriven, because no flop then ever loads. Icarus
 12 does this, so you need Icarus 13.

@@ -343,6 +343,8 @@ def smoke(netlist, models, ports, build_dir):
         return False, "Icarus run timed out"
     if not os.path.exists(results):
         return False, f"no results from {SMOKE_MODULE} (exit code {code})"
+    if code != 0:
+        return False, f"the Icarus run of {SMOKE_MODULE} {failure(code)}"
     cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     failed = [case.get("name") for case in cases
               if any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))]
