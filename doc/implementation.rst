@@ -467,18 +467,23 @@ come from ``make synth``.
 ======================== ========================= ====================================== =========================
 Netlist                  Check                     Result                                 Run time
 ======================== ========================= ====================================== =========================
-D, 570,667 cells         Reset from unknown values pass, 51 outputs known and at their    74 s compile, 96 s run
+E, 573,500 cells         Reset from unknown values pass, 51 outputs known and at their    63 s compile, 85 s run
                                                    reset values in 208 cycles, 8 of them
                                                    in reset
+E                        Top-level test            pass in 7,839 cycles                   60 s compile, 1,690 s run
+D, 570,667 cells         Reset from unknown values pass, as on E                          74 s compile, 96 s run
 D                        Top-level test            pass in 7,839 cycles                   63 s compile, 1,848 s run
 Before C, 634,725 cells  Reset from unknown values pass, as on D                          87 s compile, 131 s run
 Before C                 Top-level test            pass in 7,839 cycles                   77 s compile, 2,065 s run
 ======================== ========================= ====================================== =========================
 
-``make netlist`` passed on the netlist of D in 2,083 s, and on the netlist
-from before C in 2,363 s. In both runs the top-level test ended in the same
-cycle as in ``make test`` on D, with the same closing summary of bursts, DFI
-commands, ``ERR``, ``VIOL`` and every ``MAXLAT``.
+``make netlist`` passed on the netlist of E in 1,902 s, on the netlist of D
+in 2,083 s and on the netlist from before C in 2,363 s. In each run the
+top-level test ended in the same cycle as in ``make test`` on the same RTL,
+with the same closing summary of bursts, DFI commands, ``ERR``, ``VIOL`` and
+every ``MAXLAT``. The run on E used the check before it also failed on an
+error exit of the test's process, and its results file shows the test
+passed.
 
 The Icarus compile of the full netlist needs about 6 GB, and the test then
 runs in about 2 GB. In an earlier run on the netlist of D, beside a layout

@@ -138,7 +138,7 @@ are also listed in `dv/known_issues.txt`.
 | RTL branch coverage | 90% | 100.0% (528 of 528 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
 | Scheduler proofs, two requestors and four banks | timing legality and bounded progress proved | 15 of 15 proof tasks pass with no depth limit, progress bound 300 cycles from generator entry, and the 4 simulation runs of the same properties pass | `make formal` |
-| Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass: 51 control outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 570,667 cells) | `make netlist` |
+| Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass: 51 control outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 573,500 cells) | `make netlist` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 43 s and 30 s | `make model` |
 | Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 26 caught by tests, 4 proved equivalent with eqy (rows 16, 18, 21 and 25), none waived | `make mutants` |
 
