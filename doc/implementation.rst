@@ -461,7 +461,7 @@ Results
 ~~~~~~~
 
 The netlists are named by the RTL commits listed under Results, where
-before C means the RTL before the write path stopped copying lines. Both
+before C means the RTL before the write path stopped copying lines. All
 come from ``make synth``.
 
 ======================== ========================= ====================================== =========================
