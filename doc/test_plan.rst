@@ -1316,9 +1316,9 @@ Results
 -------
 
 The figures below were measured by ``make test coverage`` in ``.ci/run``
-on today's tree, from a clean clone on 6 CPUs shared with a unit layout and
-the netlist check. Every unit runner and every top-level test job passed,
-and every runner's stamp matched the sources.
+on today's tree, from a clean clone on 6 CPUs with no other build running.
+Every unit runner and every top-level test job passed, and every runner's
+stamp matched the sources.
 
 .. list-table::
    :header-rows: 1
@@ -1350,8 +1350,8 @@ and every runner's stamp matched the sources.
      - 528 of 528 (100.0%)
 
 All 85 cover points were hit, and the line and branch targets are met. The
-unit runners took 231 s and the top level 417 s with its C++ build. The
-report itself took 6 s.
+unit runners took 192 s and the top level 366 s with its C++ build. The
+report itself took 4 s.
 
 The exclusions in ``dv/coverage_exclusions.txt`` remove 8 line points:
 the constant function ``part_reset`` of ``bfy_regs``, which runs only at

@@ -92,19 +92,20 @@ Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME. On the final
-tree, on 6 CPUs shared with a unit layout and the netlist check, the whole
-run took 1,777 s, split as below. On 2 CPUs (`taskset -c 0,1`) an earlier
+tree, on 6 CPUs with no other build running, the whole run took 1,598 s,
+split as below. A run of the same tests on 6 CPUs shared with a unit layout
+and the netlist check took 1,777 s. On 2 CPUs (`taskset -c 0,1`) an earlier
 tree without the specification tests took 3,077 s in full.
 
 | Target, 6 CPUs | Time |
 |---|---|
 | Package installation, `make lint` and `make elab` | 36 s |
-| `make test`, unit runners built with coverage | 231 s |
-| `make test`, model and environment pytest suites | 408 s |
-| `make test`, top level with its build | 417 s |
-| `make coverage`, from the test data | 6 s |
-| `make formal` | 110 s |
-| `make mutants`, 30 rows with 4 eqy proofs | 569 s |
+| `make test`, unit runners built with coverage | 192 s |
+| `make test`, model and environment pytest suites | 430 s |
+| `make test`, top level with its build | 366 s |
+| `make coverage`, from the test data | 4 s |
+| `make formal` | 85 s |
+| `make mutants`, 30 rows with 4 eqy proofs | 485 s |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
