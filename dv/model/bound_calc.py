@@ -133,35 +133,33 @@ class BoundCalculator:
                 times.append(times[-1] + self.gap(before, kind))
             yield kinds, times
 
-    def column_wait(self, entry, older, interferers, last, history=True):
+    def older_splits(self, entry, older, interferers):
+        """(count, collisions, last_before) for every split of the older commands ahead of a column command.
+
+        count older RD or WR issue ahead of it, and every other interferer
+        takes its phase once (collisions). When every requestor that can hold
+        an older column command holds one, the command just before entry is
+        not one of theirs unless its requestor's next command entered by
+        clock entry, which needs it in cycle entry div 4 - 2 at the latest
+        (FIFO entry is two cycles after the previous command).
+        """
+        for count in range(older + 1):
+            last_before = entry - 1
+            if count == older:
+                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
+            yield count, interferers - count, last_before
+
+    def column_wait(self, entry, older, interferers, last):
         """Issue clock of a column command entering the FIFO at entry.
 
         older: most older RD or WR in the FIFO at entry (one per interfering
         requestor). The last column command before entry is placed at
-        entry - 1 with the worst type (history). Every older ACT or PRE can
+        last_before with the worst type (history). Every older ACT or PRE can
         take the victim chain's phase once, one clock each (interferers minus
         the older column commands). The worst split is searched.
-
-        When every requestor that can hold an older column command holds one,
-        the history command is not one of theirs unless its requestor's next
-        command entered by clock entry, which needs the history in cycle
-        entry div 4 - 2 at the latest (FIFO entry is two cycles after the
-        previous command).
         """
-        worst = 0
-        for count in range(older + 1):
-            collisions = interferers - count
-            last_before = entry - 1
-            if count == older:
-                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
-            if history:
-                issue = max(entry, last_before + self.chain(count + 1, last)) + collisions
-            elif count == 0:
-                issue = entry + collisions
-            else:
-                issue = entry - 1 + self.chain(count, last) + collisions
-            worst = max(worst, issue)
-        return worst
+        return max(max(entry, last_before + self.chain(count + 1, last)) + collisions
+                   for count, collisions, last_before in self.older_splits(entry, older, interferers))
 
     def post_refresh_column_wait(self, entry, older, interferers, last, block_end):
         """Issue clock of the victim's first RD or WR after a refresh, entering the FIFO at entry.
@@ -183,11 +181,7 @@ class BoundCalculator:
         quiet = block_end - p.tRFC - p.tRP - 1
         longest = max(self.gap(before, after) for before in "RW" for after in "RW")
         worst = 0
-        for count in range(older + 1):
-            collisions = interferers - count
-            last_before = entry - 1
-            if count == older:
-                last_before = min(last_before, 4 * (_cycle(entry) - 2) + 3)
+        for count, collisions, last_before in self.older_splits(entry, older, interferers):
             if last_before >= first_column:
                 worst = max(worst, max(entry, last_before + self.chain(count + 1, last)) + collisions)
             if count == 0:
