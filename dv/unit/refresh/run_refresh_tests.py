@@ -118,6 +118,15 @@ def run_tests(runner, build, seed, names, results_xml, log_file=None, extra_env=
     return None
 
 
+def run_and_record(runner, build, seed, names, tally):
+    """Run tests in one simulator and record each result under its seed."""
+    results_xml = build / f"results_seed{seed}.xml"
+    run_tests(runner, build, seed, names, results_xml)
+    good, _ = count_results(results_xml, names)
+    for name in names:
+        tally.record(f"seed{seed}.{name}", name in good)
+
+
 def judge_stop(log_file, expect_file, stopped, results_xml):
     """Whether a_queue_bound alone stopped the simulation, in the step the test expects."""
     if not expect_file.exists():
@@ -160,11 +169,7 @@ def main() -> int:
     # run the tests under the checker
     if build_model(runner, SOURCES, build):
         for seed in SEEDS:
-            results_xml = build / f"results_seed{seed}.xml"
-            run_tests(runner, build, seed, TESTS, results_xml)
-            good, _ = count_results(results_xml, TESTS)
-            for name in TESTS:
-                tally.record(f"seed{seed}.{name}", name in good)
+            run_and_record(runner, build, seed, TESTS, tally)
 
             # expect the checker to stop the configuration error
             results_xml = build / f"results_seed{seed}_{STOP_TEST}.xml"
@@ -184,11 +189,7 @@ def main() -> int:
     unchecked_sources = [source for source in SOURCES if source != CHECKER]
     if build_model(runner, unchecked_sources, unchecked_build):
         for seed in SEEDS:
-            results_xml = unchecked_build / f"results_seed{seed}.xml"
-            run_tests(runner, unchecked_build, seed, UNCHECKED_TESTS, results_xml)
-            good, _ = count_results(results_xml, UNCHECKED_TESTS)
-            for name in UNCHECKED_TESTS:
-                tally.record(f"seed{seed}.{name}", name in good)
+            run_and_record(runner, unchecked_build, seed, UNCHECKED_TESTS, tally)
     else:
         for seed in SEEDS:
             for name in UNCHECKED_TESTS:
