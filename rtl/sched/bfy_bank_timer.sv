@@ -16,6 +16,7 @@ module bfy_bank_timer
     output logic                        bank_gen_open,
     output logic        [    ROW_W-1:0] bank_gen_row,
     output logic                        bank_gen_open_d,
+    output logic                        bank_gen_open_cmd_d,
     output logic        [    ROW_W-1:0] bank_gen_row_d,
     output logic        [NUM_PHASE-1:0] bank_gen_act_ok_d,
     output logic        [NUM_PHASE-1:0] bank_gen_rdwr_ok_d,
@@ -46,6 +47,7 @@ module bfy_bank_timer
   logic wait_en;
   logic open_q;
   logic open_d;
+  logic open_cmd_d;
   logic [ROW_W-1:0] row_q;
   logic [ROW_W-1:0] row_d;
   logic row_en;
@@ -136,6 +138,9 @@ module bfy_bank_timer
       end
     end
 
+    // open state from the issue bus alone, before the initialization clear
+    open_cmd_d = open_d;
+
     // mark the bank idle when the DRAM is initialized again
     if (regs_bank_init_start) begin
       wait_d = '0;
@@ -174,6 +179,12 @@ module bfy_bank_timer
   assign bank_gen_open = open_q;
   assign bank_gen_row = row_q;
   assign bank_gen_open_d = open_d;
+
+  // The generators' refresh busy flags take the open state without the
+  // initialization clear, so that no path runs from the start input through
+  // them to the refresh PREA. The two differ only in the start cycle, where
+  // the refresh engine reads the flags only after a REF has closed every bank.
+  assign bank_gen_open_cmd_d = open_cmd_d;
   assign bank_gen_row_d = row_d;
 
   // legal phases of the next cycle

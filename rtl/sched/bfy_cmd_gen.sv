@@ -18,6 +18,7 @@ module bfy_cmd_gen
     input  logic        [NUM_BANK_P-1:0]                bank_gen_open,
     input  logic        [NUM_BANK_P-1:0][    ROW_W-1:0] bank_gen_row,
     input  logic        [NUM_BANK_P-1:0]                bank_gen_open_d,
+    input  logic        [NUM_BANK_P-1:0]                bank_gen_open_cmd_d,
     input  logic        [NUM_BANK_P-1:0][    ROW_W-1:0] bank_gen_row_d,
     input  logic        [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_act_ok_d,
     input  logic        [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_rdwr_ok_d,
@@ -278,7 +279,7 @@ module bfy_cmd_gen
 
   // a pre-due access with its row open still owes its RD or WR
   assign cur_timer = timer_index(cur_q.bank);
-  assign cur_hit_d = bank_gen_open_d[cur_timer] && (bank_gen_row_d[cur_timer] == cur_q.row);
+  assign cur_hit_d = bank_gen_open_cmd_d[cur_timer] && (bank_gen_row_d[cur_timer] == cur_q.row);
   assign gen_ref_busy = ref_gen_owed && cur_valid_q && !finish && !cur_window_q && cur_hit_d;
 
   // start event to the monitor

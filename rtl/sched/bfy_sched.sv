@@ -57,6 +57,7 @@ module bfy_sched
   logic [NUM_BANK_P-1:0] bank_gen_open;
   logic [NUM_BANK_P-1:0][ROW_W-1:0] bank_gen_row;
   logic [NUM_BANK_P-1:0] bank_gen_open_d;
+  logic [NUM_BANK_P-1:0] bank_gen_open_cmd_d;
   logic [NUM_BANK_P-1:0][ROW_W-1:0] bank_gen_row_d;
   logic [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_act_ok_d;
   logic [NUM_BANK_P-1:0][NUM_PHASE-1:0] bank_gen_rdwr_ok_d;
@@ -89,6 +90,7 @@ module bfy_sched
         .bank_gen_open       (bank_gen_open[t]),
         .bank_gen_row        (bank_gen_row[t]),
         .bank_gen_open_d     (bank_gen_open_d[t]),
+        .bank_gen_open_cmd_d (bank_gen_open_cmd_d[t]),
         .bank_gen_row_d      (bank_gen_row_d[t]),
         .bank_gen_act_ok_d   (bank_gen_act_ok_d[t]),
         .bank_gen_rdwr_ok_d  (bank_gen_rdwr_ok_d[t]),
@@ -113,6 +115,7 @@ module bfy_sched
         .bank_gen_open     (bank_gen_open),
         .bank_gen_row      (bank_gen_row),
         .bank_gen_open_d   (bank_gen_open_d),
+        .bank_gen_open_cmd_d(bank_gen_open_cmd_d),
         .bank_gen_row_d    (bank_gen_row_d),
         .bank_gen_act_ok_d (bank_gen_act_ok_d),
         .bank_gen_rdwr_ok_d(bank_gen_rdwr_ok_d),
