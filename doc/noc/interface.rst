@@ -238,7 +238,8 @@ in each direction. Bit 599 is the most significant.
    * - 599
      - ``valid``
      - 1
-     - The flit exists. Every other bit is zero when ``valid`` is 0.
+     - The flit exists. When ``valid`` is 0 the other bits carry no meaning
+       (a router output keeps the fields of its last flit).
    * - 598:596
      - ``kind``
      - 3
@@ -829,8 +830,12 @@ its controller port as follows.
   handshake, and the next flit's first beat follows in the next cycle.
 * ``mem_rready`` is high while the connection's R source queue has a free
   entry. R beats are packed four to a flit, and a flit closes at its fourth
-  beat or at RLAST. A controller port returns whole bursts in AR order, so
-  the beats of one flit always share one RID.
+  beat, at RLAST, or before a beat whose RID differs from the open flit's,
+  so the beats of one flit always share one RID. The R source queue holds 2
+  flits and the open flit is packed in place in its entry. A controller
+  port returns whole bursts in AR order, so the RID rule only matters for a
+  slave that interleaves read data. Such a beat waits with ``mem_rready``
+  low while the queue holds one closed flit and the open one.
 * ``mem_bready`` is high while the connection's B source queue has a free
   entry.
 
