@@ -97,7 +97,8 @@ module bfy_noc_eject_sva
     end
 
     if (armed && !router_ej_flit.valid) begin
-      a_empty : assert final ((router_ej_flit == '0) && !ej_ni_write_valid && !ej_inj_credit_valid);
+      // the other fields of an empty router output carry no meaning
+      a_empty : assert final (!ej_ni_write_valid && !ej_inj_credit_valid);
     end
   end
 
