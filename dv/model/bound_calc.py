@@ -31,6 +31,11 @@ def _cycle(clock):
     return clock // 4
 
 
+def _wait_end(cycle, wait):
+    """First cycle e with 4 e >= 4 cycle + wait and e >= cycle + 1, the wait rule of Initialization"""
+    return max(-(-(4 * cycle + wait) // 4), cycle + 1)
+
+
 class Terms:
     """Named intermediate values of one bound, for reports and tests."""
 
@@ -45,6 +50,15 @@ class Terms:
 
     def __repr__(self):
         return ", ".join(f"{name} {value}" for name, value in self.values.items())
+
+
+# closed bounds of the tRCD sweep, shared by every calculator of one run
+_SWEEP_CACHE = {}
+
+
+def _sweep_key(params, part, trcd):
+    timing = dict(params.timing, tRCD=trcd)
+    return (tuple(sorted(timing.items())), tuple(sorted(params.dfi.items())), tuple(params.mr), tuple(part))
 
 
 class BoundCalculator:
@@ -519,9 +533,7 @@ class BoundCalculator:
             return 0
         worst, worst_trcd = 0, self.p.tRCD
         for trcd in range(self.p.tRCD):
-            if ("shorter", trcd) not in self._cache:
-                self._cache[("shorter", trcd)] = BoundCalculator(self.p.copy(tRCD=trcd), self.part, envelope=False)
-            value = self._cache[("shorter", trcd)].closed_bound(req, write)
+            value = self._shorter_closed(trcd, req, write)
             if value > worst:
                 worst, worst_trcd = value, trcd
         if terms is not None:
@@ -529,20 +541,64 @@ class BoundCalculator:
             terms["shorter_trcd"] = worst_trcd
         return worst
 
+    def _shorter_closed(self, trcd, req, write):
+        """Closed bound at a shorter tRCD, computed once per run for every caller."""
+        key = _sweep_key(self.p, self.part, trcd)
+        if key not in _SWEEP_CACHE:
+            _SWEEP_CACHE[key] = {"calc": BoundCalculator(self.p.copy(tRCD=trcd), self.part, envelope=False)}
+        entry = _SWEEP_CACHE[key]
+        if (req, write) not in entry:
+            entry[(req, write)] = entry["calc"].closed_bound(req, write)
+        return entry[(req, write)]
+
     def refresh_pending_cycles(self):
         """Longest time from a due cycle to the end of its refresh's pending time, in cycles."""
         return -(-self.refresh_block(len(self.active) - 1) // 4)
+
+    def reconfiguration_cycles(self):
+        """Longest time from the start cycle S of a reconfiguration to its end cycle F, in cycles.
+
+        The PREA waits from S + 3 until every bank allows a PRE. A drained
+        controller has placed its last ACT, RD or WR well before S, but the
+        recovery is taken from cycle S - 1 to keep this an upper bound. Seven
+        MRS follow (MR6 too, as with CTRL.TRAIN_EN clear), then tMOD.
+        """
+        p = self.p
+        recovery = max(p.tRAS, p.tRTP, p.CWL + 4 + p.tWR)
+        prea = max(3, -(-(recovery - 1) // 4))
+        mrs = _wait_end(prea, p.tRP)
+        for _ in range(6):
+            mrs = _wait_end(mrs, p.tMRD)
+        return _wait_end(mrs, p.tMOD)
+
+    def reconfiguration_pending_cycles(self):
+        """Longest time from the due cycle of a refresh that waits for a reconfiguration to its pending end, in cycles.
+
+        Such a refresh falls due in S + 2 at the earliest and places its PREA
+        in F + 3, with every bank idle after the reconfiguration. No access
+        is in flight before F, so the refresh delays accesses no more than
+        one falling due at their start, and only its pending time matters.
+        A reconfiguration that first waits for a pending refresh ends later,
+        but the next refresh then falls due tREFI div 4 cycles after that
+        one, which leaves the later case shorter whenever any bound fits.
+        """
+        p = self.p
+        prea = self.reconfiguration_cycles() + 3 - 2
+        ref = _round_up4(4 * prea + p.tRP)
+        return -(-(ref + p.tRFC) // 4)
 
     def largest_bound(self):
         """Largest bound for which every access meets at most one refresh.
 
         Refreshes fall due at least tREFI div 4 cycles apart, and a refresh
         delays only accesses that start before its pending time ends, at most
-        refresh_pending_cycles() - 1 cycles after its due cycle. An access
-        that finishes within a bound of tREFI div 4 - refresh_pending_cycles()
-        cycles is therefore done before the next refresh falls due.
+        refresh_pending_cycles() - 1 cycles after its due cycle, or
+        reconfiguration_pending_cycles() - 1 when it waited for a
+        reconfiguration. An access that finishes within a bound of tREFI div 4
+        less the longer of the two is therefore done before the next refresh
+        falls due.
         """
-        return self.p.tREFI // 4 - self.refresh_pending_cycles()
+        return self.p.tREFI // 4 - max(self.refresh_pending_cycles(), self.reconfiguration_pending_cycles())
 
     def bound(self, req, klass, terms=None):
         if req not in self.active:
@@ -561,7 +617,7 @@ class BoundCalculator:
         if value > limit:
             raise BoundRangeError(
                 f"BOUND[{req}][{klass}] would be {value} cycles, above the largest supported bound {limit} "
-                f"(tREFI div 4 = {self.p.tREFI // 4} minus {self.refresh_pending_cycles()} cycles of refresh), "
+                f"(tREFI div 4 = {self.p.tREFI // 4} minus {self.p.tREFI // 4 - limit} cycles of refresh), "
                 f"so an access could meet two refreshes")
         return min(value, BOUND_MAX)
 
