@@ -23,8 +23,12 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import known_issues  # noqa: E402
 
-TABLE = ROOT / "dv/mutants/mutants.tsv"
-CONTROLS = ROOT / "dv/mutants/equiv/controls.tsv"
+# table folders of the two blocks
+BLOCKS = {"dmc": ROOT / "dv/mutants", "noc": ROOT / "dv/noc/mutants"}
+TABLE = BLOCKS["dmc"] / "mutants.tsv"
+CONTROLS = BLOCKS["dmc"] / "equiv/controls.tsv"
+UNITS = BLOCKS["dmc"] / "units.tsv"
+KNOWN_RUNNER = "mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
 EQY_DONE = re.compile(r"DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)\b")
 
@@ -49,7 +53,7 @@ CONTROL_WORDS = ("if ", "if(", "case", "==", "!=", "&&", "||", "valid", "ready",
 
 
 def unit_files(unit: str) -> list[Path]:
-    with open(ROOT / "dv/mutants/units.tsv") as handle:
+    with open(UNITS) as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if row and row[0] == unit:
                 return [ROOT / name for name in row[2].split(",")]
@@ -57,7 +61,7 @@ def unit_files(unit: str) -> list[Path]:
 
 
 def unit_test(unit: str) -> str:
-    with open(ROOT / "dv/mutants/units.tsv") as handle:
+    with open(UNITS) as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if row and row[0] == unit:
                 return row[1]
@@ -75,7 +79,18 @@ def mutate(text: str):
     return None
 
 
-def read_table(path: Path = TABLE) -> list[dict]:
+def select_block(block: str) -> None:
+    """Point the table, controls and unit list at one block's folder."""
+    global TABLE, CONTROLS, UNITS, KNOWN_RUNNER
+    folder = BLOCKS[block]
+    TABLE = folder / "mutants.tsv"
+    CONTROLS = folder / "equiv/controls.tsv"
+    UNITS = folder / "units.tsv"
+    KNOWN_RUNNER = "mutants" if block == "dmc" else f"{block}_mutants"
+
+
+def read_table(path: Path | None = None) -> list[dict]:
+    path = TABLE if path is None else path
     if not path.exists():
         return []
     with open(path) as handle:
@@ -244,7 +259,7 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
         for mutant_id, verdict in pool.map(lambda row: run_one(row, build, eqy_jobs), rows):
             if verdict in ("killed", "equivalent"):
                 print(f"mutants: {mutant_id} {verdict}", flush=True)
-            elif issues.test_reason("mutants", mutant_id):
+            elif issues.test_reason(KNOWN_RUNNER, mutant_id):
                 print(f"mutants: {mutant_id} {verdict}, known issue", flush=True)
                 known += 1
             else:
@@ -256,6 +271,7 @@ def run(select_ci: bool, jobs: int, ids: list[str], build: Path) -> int:
 
 def main() -> int:
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="dmc", help="controller or NoC table")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--unit", required=True)
@@ -270,6 +286,7 @@ def main() -> int:
     run_cmd.add_argument("--build", type=Path, default=ROOT / "build/mutants",
                          help="folder for the copies, build/mutants by default")
     args = parser.parse_args()
+    select_block(args.block)
     if args.command == "draw":
         draw(args.unit, args.count, args.kind, args.seed)
         return 0
