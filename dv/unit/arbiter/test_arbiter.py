@@ -361,6 +361,49 @@ async def maintenance_ownership(dut):
     bench.finish()
 
 
+def age_order_plan(orders, spacing=16):
+    """Entries and expected placements of three kinds per age order, every kind legal at phase 0."""
+    plan = {}
+    placements = []
+    cycle = 10
+    for index, order in enumerate(orders):
+        made = {"ACT": act(4 * (index % 4)), "PRE": pre(4 * ((index + 1) % 4) + 1),
+                "RD": rd(4 * ((index + 2) % 4) + 2), "WR": wr(4 * ((index + 2) % 4) + 2)}
+
+        # Give ages by requestor index, all three entering at phase 0 of one cycle
+        base = index % 6
+        plan[cycle] = {"entries": {base + rank: (made[kind], 0) for rank, kind in enumerate(order)}}
+        placements += [(cycle, rank, kind, base + rank) for rank, kind in enumerate(order)]
+        cycle += spacing
+
+        # Give ages by entry cycle against the index order, holding the older two while the bus is owned
+        for rank, kind in enumerate(order):
+            requestor = 7 - rank - index % 6
+            step = {"entries": {requestor: (made[kind], 3 if rank == 0 else 0)}}
+            if rank < 2:
+                step["own"] = True
+            plan[cycle + rank] = step
+            placements.append((cycle + 2, rank, kind, requestor))
+        cycle += spacing
+    return plan, placements, cycle
+
+
+@cocotb.test()
+async def age_order_of_three_kinds(dut):
+    """Every age order of an ACT, a RD or WR and a PRE legal at one phase takes phases 0, 1, 2 in age order."""
+    orders = [
+        ("ACT", "RD", "PRE"), ("ACT", "PRE", "WR"), ("PRE", "ACT", "RD"),
+        ("WR", "PRE", "ACT"), ("PRE", "RD", "ACT"), ("WR", "ACT", "PRE"),
+        ("ACT", "WR", "PRE"), ("ACT", "PRE", "RD"), ("PRE", "ACT", "WR"),
+    ]
+    plan, placements, cycles = age_order_plan(orders)
+    bench = await run_directed(dut, "age order", plan, cycles, placements)
+    bench.check(len(bench.placed) == len(placements),
+                f"{len(bench.placed)} placements, expected {len(placements)}")
+    dut._log.info("age order: %d orders, %d placements checked", len(orders), len(placements))
+    bench.finish()
+
+
 async def random_run(dut, timing, seed, cycles, name):
     rng = random.Random(seed)
     bench = Bench(dut, timing, name)
