@@ -685,6 +685,19 @@ clocks, because the first ACT after a refresh cannot enter the FIFO before
 8 clocks after the REF's cycle begins. You can still program a larger
 ``BOUND`` value, but the analysis does not cover it.
 
+A refresh that falls due in cycle ``S + 2`` or later of a reconfiguration
+waits for the reconfiguration's end ``F`` (see Reconfiguration), so it can
+stay pending longer than ``P``. No access is in flight from ``S`` to ``F``,
+so such a refresh delays an access no more than one that falls due in the
+access's start cycle, but it leaves less time before the next refresh. The
+largest supported bound is therefore ``tREFI`` div 4 minus the larger of
+``P`` and ``P_R``. ``P_R`` is the time from ``D = S + 2`` to the pending end
+of that refresh when its PREA is in ``F + 3`` and the reconfiguration replays
+all seven mode registers after a PREA that waits for ``tRAS``, ``tRTP`` and
+write recovery of a command in cycle ``S - 1``. ``P_R`` exceeds ``P`` only
+where the drain part of ``P`` is short, for example when two requestors own
+banks.
+
 Reconfiguration
 ~~~~~~~~~~~~~~~
 

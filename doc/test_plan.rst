@@ -256,6 +256,7 @@ Scheduling
        FIFO arbitration)
      - ``test_arbiter.tie_order_by_requestor``,
        ``test_arbiter.blocked_rdwr_lets_act_and_pre_pass``,
+       ``test_arbiter.age_order_of_three_kinds``,
        ``test_sched.test_ties_same_entry_clock``,
        ``test_sched.test_blocked_oldest_younger_act_pre``
      - ``c_three_cmds``
@@ -849,6 +850,51 @@ led to.
      - 2 of 7 fail on the new age order rule (``partition=mixed``,
        ``set_name=jedec``). The other 5 still pass.
 
+The sixth bug sits in the arbiter, so it was probed again on the arbiter
+unit testbench. ``test_arbiter.age_order_of_three_kinds`` enters an ACT, a
+RD or WR and a PRE that are all legal at phase 0, in each of the six age
+orders and in three of them a second time with the other column command.
+Each order is given once by requestor index within one cycle and once by
+entry cycle against the index order, with the older commands held while
+the refresh engine owns the bus. The three must take phases 0, 1 and 2 in
+age order. Each copy of the tree below had one arm of the placement table
+relabelled to a cyclic age code, so that its order fell to the default
+order (RD or WR, ACT, PRE). The copies are deliberate test bugs and were
+never part of ``rtl/``. The test was run at product size with cocotb seeds
+1, 20260101 and 777. Its stimulus draws no random numbers, so the seed
+cannot change its outcome, and the runs confirm that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Relabelled arm (age order)
+     - Committed arbiter tests, both sizes
+     - ``age_order_of_three_kinds``
+   * - ACT, RD or WR, PRE (``3'b100``)
+     - 9 of 16 fail, ``maintenance_ownership`` and every random run
+     - Fails in all 3 runs
+   * - ACT, PRE, RD or WR (``3'b101``)
+     - 1 of 16 fails, ``random_short_timing`` at product size
+     - Fails in all 3 runs
+   * - PRE, ACT, RD or WR (``3'b111``)
+     - 7 of 16 fail, random runs only
+     - Fails in all 3 runs
+   * - RD or WR, PRE, ACT (``3'b010``)
+     - 4 of 16 fail, the random runs at product size
+     - Fails in all 3 runs
+   * - PRE, RD or WR, ACT (``3'b011``)
+     - 6 of 16 fail, random runs only
+     - Fails in all 3 runs
+
+The first three arms are the ones in which this fault places a younger RD
+or WR ahead of an older ACT. The probe record does not say which of them
+the top-level probe used, so all five were tried. The committed random runs
+already failed on every arm, which shows that the sixth probe's survival
+was a weakness of the top-level tests alone. On the unmodified tree the
+arbiter runner passes all 17 tests, the new one included. No make target
+runs these copies. They were made by a script outside the repository.
+
 Reading alone found one more weakness, which was not probed.
 ``test_ready_low_during_reconfiguration`` took the end of a
 reconfiguration without MRS as PREA + tRP rounded down to a cycle, one
@@ -950,9 +996,11 @@ checker to report it, next to a stream at the limit that must pass.
      - ``test_one_drain_access_per_requestor`` (3 sets)
    * - Refresh bound P (Refresh)
      - With ``pending_limit_cyc`` set, no refresh stays pending longer than
-       P cycles from its due cycle. It is left out for a refresh that waited
-       for a reconfiguration.
-     - ``test_pending_limit`` (3 sets)
+       P cycles from its due cycle. A refresh that waited for a
+       reconfiguration is judged instead against
+       ``reconfig_pending_limit_cyc`` (``P_R``) when that is set.
+     - ``test_pending_limit`` (3 sets),
+       ``test_reconfiguration_pending_limit`` (3 sets)
    * - Phase placement (Global FIFO arbitration)
      - A FIFO command at phase 1 to 3 was not legal at any free earlier
        phase of its cycle, with legality taken from its own bank's entry
@@ -1429,15 +1477,61 @@ Weaknesses found while the cover points were brought up:
   same requestor is not followed. ``c_core_reset_busy`` counts AXI bursts
   outstanding, not DRAM commands in flight.
 
-A refresh that falls due during a reconfiguration can stay pending longer
-than ``P`` after its due cycle ``D``, and the DFI checker leaves such a
-refresh out of its pending-time limit. By reasoning, the latency bound still
-holds: the ports open only in the reconfiguration's end cycle ``F``, so an
-access that meets this refresh starts at ``F`` or later and sees it like a
-refresh due in ``F + 1`` with nothing to drain. The next refresh still falls
-due ``tREFI`` div 4 cycles after ``D``, so the access cannot meet it while
-``F - D`` is shorter than the drain part of ``P``. Neither the bound
-calculator nor a test checks that condition.
+A refresh that falls due in cycle ``S + 2`` or later of a reconfiguration
+waits for its end ``F`` and can stay pending longer than ``P``. The ports
+open only in ``F``, so an access that meets this refresh sees it like one
+that falls due at its own start with nothing to drain, and only the shorter
+time to the next refresh is new. The bound calculator therefore takes the
+largest supported bound as ``tREFI`` div 4 less the larger of ``P`` and
+``P_R`` (Refresh), where ``P_R`` comes from ``reconfiguration_pending_cycles``.
+That a refresh held this way delays an access no more than the analysis
+allows was found by reasoning and is not proved. ``P_R`` is an upper bound,
+because it takes the reconfiguration PREA as waiting for a command in cycle
+``S - 1`` and seven MRS, while a drained controller has no command that late
+and a replay with ``CTRL.TRAIN_EN`` set writes six. For the three standard
+sets ``P_R`` stays below ``P``, so no bound and no refusal of these sets
+changed, which the model tests of ``make test`` confirm.
+
+``test_reconfiguration_refresh_bound.test_refresh_waits_for_replay`` drives
+the case on ``short_timing`` with only requestors 0 and 1 owning banks,
+where the calculator gives 24 cycles for ``P`` and 33 for ``P_R``, which
+the test logs and requires in that order. It releases an MRS replay so
+that a refresh falls due in ``S + 2`` to ``S + 5``, with reads and writes
+waiting on both ports, and requires the refresh PREA in ``F + 3``, a pending time above
+``P`` and at most ``P_R``, no request taken between the drain and ``F``, at
+least one taken between ``F`` and the refresh's pending end, and no
+violation in ``VIOL`` through two more refreshes. The DFI checker judges a
+refresh held by a reconfiguration against ``reconfig_pending_limit_cyc``
+when a test sets it, and every other refresh against
+``pending_limit_cyc`` (``test_dfi_checker.test_reconfiguration_pending_limit``).
+The test aims the release with the start cycle read from the refresh
+engine, as ``test_reseq_refresh_timing`` does, and judges from DFI and the
+ports alone.
+
+Its last run, with ``python3 dv/run_tests.py --no-unit -j 1 -k
+test_reconfiguration_refresh_bound`` (``make test`` runs it with the rest),
+passed in 8,799 cycles. The refresh fell due in ``S + 3`` at the first try,
+the replay ended 9 cycles after the due cycle, the refresh PREA was in
+``F + 3`` and the refresh stayed pending for 29 cycles, and 8 requests were
+taken between ``F`` and its pending end. An earlier version of the test,
+which accepted ``S + 2`` to ``S + 4`` only, needed four tries.
+
+The top-level set ``write_latency_max`` keeps the rule of Write data. It
+has ``CWL`` 20, the largest that MR2 encodes, with MR2 to match,
+``tphy_wrlat`` 8 and ``tphy_wrdata`` 12, so the write data delay equals
+``CWL``, and ``tRTW`` 7 (``CL`` + 4 + 2 - ``CWL``).
+``test_write_path.test_write_buffer_full``,
+``test_write_path.test_core_reset_with_write_data_due`` and
+``test_spec_axi.test_error_beats_wait_on_full_buffer`` run on it. Because
+of the rule, the field maxima of ``tphy_wrlat`` and ``tphy_wrdata`` (63 and
+15) are tested only in the data path unit testbench
+(``test_wdata_path.write_field_maxima_stream``) and, as a hand-made stream,
+in ``test_phy_model.test_write_data_at_dfi_latency_with_cwl_above_mr2``.
+``test_core_reset_with_write_data_due`` resets with two WRs whose data is
+at least 2 cycles ahead, because a delay of 20 clocks leaves at most 5.
+In their last runs with ``python3 dv/run_tests.py --no-unit -j 1``, the
+three tests passed on this set in 22,465, 13,169 and 7,942 cycles, and
+``test_write_buffer_full`` on ``write_latency_min`` in 22,784.
 
 ``ERR.REF_LATE``, a second refresh falling due while one is pending, and
 initialization with ``CTRL.TRAIN_EN`` clear are tested at the top level by
@@ -1459,7 +1553,9 @@ full, and still open:
   registers are not each tried.
 * The age order rule within a cycle applies only where the later command's
   entry clock is known exactly, so the sixth probe still passes 5 of its 7
-  runs.
+  top-level runs. The arbiter unit test ``age_order_of_three_kinds`` fails
+  on it in every run (see Probes of these tests). The top-level runs were
+  not repeated.
 * ``test_spec_regs`` does not read ``PART`` back after a write refused for
   its strobes, because ``PART`` stays outside the loop over writable
   registers, and the drain-only writes it makes while drained carry the
@@ -1467,12 +1563,13 @@ full, and still open:
   ``STATUS`` reads within 12 cycles of a pending-time edge are not judged,
   and ``irq`` is sampled 8 cycles after the change that should move it.
   The specification gives no figure for either delay.
-* ``scripts/netlist_check.py`` was read, not run. Its known-output check
-  does not cover ``dfi_wrdata`` and ``dfi_wrdata_mask``, which must be zero
-  on clocks without write data. It holds every input at zero, so it sees
-  the closed state only, for 200 cycles after reset. The top-level test on
-  the netlist counts as passed from its ``results.xml`` even when its
-  process ends with a nonzero exit code, and nothing checks that the
-  netlist was synthesized from the current RTL. The script was left
-  unchanged, because no netlist run could show a stronger check passing on
-  today's netlist.
+* ``scripts/netlist_check.py`` holds every input at zero, so its
+  known-output check sees the closed state only, for 200 cycles after
+  reset. The check now also requires ``dfi_wrdata`` and ``dfi_wrdata_mask``
+  to be zero, and the script fails before any simulation when the hashes
+  that ``make synth`` records beside the netlist (``rtl_sources.sha256``,
+  the file list ``rtl/bfy_dmc.f`` and every file in it) are missing or
+  differ from the tree's. These changes were tried on a generated bench
+  around a stand-in top and on a results folder written by a stand-in for
+  the flow, not on a synthesized netlist. ``make netlist`` has not been run
+  since, so the netlist row of the README's results predates them.

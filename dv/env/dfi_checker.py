@@ -8,7 +8,11 @@ API
         (default tREFI / 4 - 1, the point at which the next refresh falls due).
         pending_limit_cyc: largest time from a due cycle to the end of that
         refresh's pending time (P of the bound analysis), or None for no
-        limit. The attribute of the same name can be set later.
+        limit. The attribute of the same name can be set later. A refresh
+        that waited for a reconfiguration is judged instead against the
+        attribute reconfig_pending_limit_cyc (None for no limit, the
+        default), and its longest pending time is in stats
+        "reconfig_pending_max".
         check_arbitration: apply the rules of the generators and the
         arbiter, that a FIFO command comes 2 cycles after its requestor's
         previous one at the earliest and takes the earliest phase of its
@@ -75,6 +79,7 @@ class DfiChecker:
         self.train_en = train_en
         self.ref_limit_cyc = ref_limit_cyc
         self.pending_limit_cyc = pending_limit_cyc
+        self.reconfig_pending_limit_cyc = None
         self.errors = []
         self.error_count = 0
         self.stats = {
@@ -88,6 +93,7 @@ class DfiChecker:
             "queued_refreshes": 0,
             "refreshes_after_reconfig": 0,
             "reconfig_wait_extra": None,
+            "reconfig_pending_max": None,
             "init_sequences": 0,
             "reconfig_sequences": 0,
             "reconfig_prea_judged": 0,
@@ -894,6 +900,15 @@ class DfiChecker:
         if self.pending_limit_cyc is not None and pending > self.pending_limit_cyc and not self.refresh_overlap:
             self._error(clock, f"refresh {k} pending for {pending} cycles from its due cycle {due}, "
                                f"over the largest pending time {self.pending_limit_cyc}")
+
+        # Judge a refresh that waited for a reconfiguration against its own limit
+        if self.refresh_overlap:
+            longest = self.stats["reconfig_pending_max"]
+            self.stats["reconfig_pending_max"] = pending if longest is None else max(longest, pending)
+            limit = self.reconfig_pending_limit_cyc
+            if limit is not None and pending > limit:
+                self._error(clock, f"refresh {k} waited for a reconfiguration and was pending for {pending} cycles "
+                                   f"from its due cycle {due}, over the largest such pending time {limit}")
         self.refresh_overlap = False
         self.refs_done = k
 

@@ -822,6 +822,33 @@ def test_refresh_after_reconfiguration(set_name, mrs):
 
 
 @pytest.mark.parametrize("set_name", SETS)
+def test_reconfiguration_pending_limit(set_name):
+    p = param_sets.load(set_name)
+    due = due_of(legal(p))
+    length = reconfig_length(p, True)
+
+    def run(plain, waited):
+        # Start the replay in D - 2, so that the refresh waits for its end
+        stream = legal(p)
+        prea = due + 1
+        end = add_reconfig(stream, 4 * prea, True)
+        assert end == prea + length
+        add_release(stream, prea - 4, prea - 3)
+        pending = add_refresh(stream, 4 * (end + 3)) - due
+        checker = watching(p)
+        checker.pending_limit_cyc = plain
+        checker.reconfig_pending_limit_cyc = waited
+        return stream.run(checker=checker, finish=due + 300), pending
+
+    checker, pending = run(None, None)
+    print(f"{set_name}: a refresh held by a replay is pending for {pending} cycles, judged against its own limit")
+    expect_clean(checker)
+    assert checker.stats["refreshes_after_reconfig"] == 1 and checker.stats["reconfig_pending_max"] == pending
+    expect_clean(run(pending - 1, pending)[0])
+    expect_fault(run(pending, pending - 1)[0], "largest such pending time")
+
+
+@pytest.mark.parametrize("set_name", SETS)
 @pytest.mark.parametrize("mrs", [True, False])
 def test_reconfiguration_after_refresh(set_name, mrs):
     p = param_sets.load(set_name)
