@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import hashlib
 import os
 import re
 import shutil
@@ -19,6 +20,8 @@ TOP = "bfy_dmc_top"
 SHELL = "bfy_dmc_netlist"
 RESULTS = os.path.join(TOP, "results", "asap7", TOP, "base")
 NETLIST_NAMES = ("1_synth.v", "1_2_yosys.v")
+SOURCE_LIST = "rtl/bfy_dmc.f"
+HASH_NAME = "rtl_sources.sha256"
 SMOKE_MODULE = "test_smoke"
 SMOKE_TEST = "test_bringup_two_ports"
 CLK_HALF_PS = 1364
@@ -32,7 +35,7 @@ PROGRESS_S = 600
 AXI_CONTROLS = ("awready", "wready", "bvalid", "arready", "rvalid")
 IDLE_VALUES = {"dfi_cs_n": "4'hf", "dfi_cke": "4'h0", "dfi_reset_n": "4'h0", "dfi_wrdata_en": "4'h0",
                "dfi_rddata_en": "4'h0", "dfi_odt": "4'h0", "dfi_init_start": "1'b0", "dfi_train_start": "1'b0",
-               "irq": "1'b0"}
+               "dfi_wrdata": "512'h0", "dfi_wrdata_mask": "64'h0", "irq": "1'b0"}
 KNOWN_ONLY = ("apb_pready", "apb_pslverr")
 PORT_PATTERN = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([A-Za-z_][\w$]*)\s*;")
 
@@ -48,6 +51,46 @@ def find_netlist(path, syn_dir):
         candidate = os.path.join(syn_dir, RESULTS, name)
         if os.path.isfile(candidate):
             return candidate
+    return None
+
+
+def source_hashes():
+    """sha256sum lines of the file list and every source in it, as syn/run_flow.sh records them"""
+    with open(os.path.join(ROOT, SOURCE_LIST), encoding="utf-8") as handle:
+        sources = handle.read().split()
+    lines = []
+    for path in [SOURCE_LIST] + sources:
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            lines.append(f"{hashlib.sha256(handle.read()).hexdigest()}  {path}")
+    return lines
+
+
+def check_sources(netlist):
+    """None when the hashes recorded beside the netlist match the tree's sources, else the problem"""
+    path = os.path.join(os.path.dirname(netlist), HASH_NAME)
+    if not os.path.isfile(path):
+        return f"no {HASH_NAME} beside the netlist, so its sources are unknown; run make synth again"
+    with open(path, encoding="utf-8") as handle:
+        recorded = [line.rstrip("\n") for line in handle if line.strip()]
+    try:
+        current = source_hashes()
+    except OSError as error:
+        return f"cannot hash the tree's sources: {error}"
+    pattern = re.compile(r"^[0-9a-f]{64}  \S+$")
+    malformed = [line for line in recorded if not pattern.match(line)]
+    if malformed or not recorded:
+        return f"{HASH_NAME} has {len(malformed)} unreadable lines of {len(recorded)}"
+
+    # Name the files that differ, so that a stale netlist is easy to place
+    old = {line[66:]: line[:64] for line in recorded}
+    new = {line[66:]: line[:64] for line in current}
+    changed = sorted(name for name in old.keys() & new.keys() if old[name] != new[name])
+    added = sorted(new.keys() - old.keys())
+    removed = sorted(old.keys() - new.keys())
+    if changed or added or removed or recorded != current:
+        parts = [f"{label} {', '.join(names)}" for label, names in
+                 (("changed", changed), ("not synthesized", added), ("gone from the tree", removed)) if names]
+        return "the netlist was synthesized from other sources: " + ("; ".join(parts) or "the file order differs")
     return None
 
 
@@ -382,6 +425,11 @@ def main():
         where = args.netlist or os.path.join(os.path.relpath(args.syn_dir, ROOT), RESULTS)
         say(f"FAIL: no synthesized netlist ({' or '.join(NETLIST_NAMES)} in {where}); run make synth first")
         return 1
+    problem = check_sources(netlist)
+    if problem:
+        say(f"FAIL: {problem}")
+        return 1
+    say(f"sources: the {len(source_hashes())} hashes beside the netlist match {SOURCE_LIST} and its files")
     models = cell_models()
     if models is None:
         say("FAIL: ASAP7 cell models not found under FLOW_HOME")

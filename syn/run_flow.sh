@@ -83,11 +83,36 @@ feedthrough_unit() {
   cat "$summary"
 }
 
+# hash the file list that config.mk gives a unit and every source in it
+source_hashes() {
+  local unit=$1
+  local list=rtl/bfy_dmc.f
+  if [[ "$unit" == bfy_noc_* ]]; then
+    list=rtl/bfy_noc.f
+  fi
+  (cd "$SYN_DIR/.." && sha256sum "$list" $(cat "$list"))
+}
+
+# synthesize one unit and record the hashes of the sources it read beside the netlist
+synth_recorded() {
+  local unit=$1
+  local results="$BUILD_DIR/$unit/results/asap7/$unit/base"
+  local hashes="$BUILD_DIR/$unit/rtl_sources.sha256"
+  mkdir -p "$BUILD_DIR/$unit"
+  rm -f "$results/rtl_sources.sha256"
+
+  # Hash before the flow starts, so that an edit made during synthesis shows up as a mismatch.
+  source_hashes "$unit" > "$hashes" || return 1
+  flow "$unit" synth || return 1
+  cp "$hashes" "$results/rtl_sources.sha256"
+  echo "synth: $unit source hashes in $results/rtl_sources.sha256"
+}
+
 # synthesize one unit and time it before placement
 synth_unit() {
   local unit=$1
   echo "== synth: $unit"
-  flow "$unit" synth || return 1
+  synth_recorded "$unit" || return 1
   time_unit "$unit" synth || return 1
 
   # Skip the feed-through list for the full design. Its ports are the
@@ -103,7 +128,7 @@ synth_unit() {
 pnr_unit() {
   local unit=$1
   echo "== pnr: $unit"
-  flow "$unit" synth || return 1
+  synth_recorded "$unit" || return 1
   time_unit "$unit" synth || return 1
   feedthrough_unit "$unit" || return 1
   flow "$unit" finish || return 1
