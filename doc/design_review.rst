@@ -327,6 +327,7 @@ plan for this change was reviewed with the cases below.
        well as the PHY's own relation. The controller does not check it.
      - Not tested at the field maxima within the rule, because MR2 encodes
        a CWL of at most 20. The three standard parameter sets have
-       ``tphy_wrlat + tphy_wrdata = CWL``. ``dv/tests``
-       test_write_buffer_full runs 63 and 15 with ``CWL`` 78 and MR2 at 16
-       to reach the deepest tag queue, which is outside the relation.
+       ``tphy_wrlat + tphy_wrdata = CWL``, and so does the top-level set of
+       ``dv/tests`` test_write_buffer_full (``CWL`` 20, ``tphy_wrlat`` 8,
+       ``tphy_wrdata`` 12). The field maxima 63 and 15 are run at unit level
+       only (``dv/unit/datapath`` write_field_maxima_stream).

@@ -342,12 +342,12 @@ async def test_core_reset_with_write_data_due(dut):
     writers = {port: UniqueLines(env, port, random.Random(f"reset-{port}"), hit_rate=0.5) for port in (0, 1)}
     tasks = [cocotb.start_soon(writers[port].worker(40)) for port in writers for _ in range(3)]
 
-    # wait for two WRs whose data is at least 8 cycles ahead
+    # Wait for two WRs whose data is at least 2 cycles ahead. The write data delay is at most CWL, 20 clocks.
     def data_due():
         now = 4 * env.cycle
-        return [clock for clock, _ in log.of("WR") if clock + write_delay >= now + 32]
+        return [clock for clock, _ in log.of("WR") if clock + write_delay >= now + 8]
 
-    await wait_until(env, lambda: len(data_due()) >= 2, 20_000, "two WRs with data clocks 8 cycles ahead")
+    await wait_until(env, lambda: len(data_due()) >= 2, 20_000, "two WRs with data clocks 2 cycles ahead")
     await FallingEdge(dut.clk)
     due = data_due()
     for task in tasks:

@@ -212,7 +212,8 @@ def test_utilization_counts_data_clocks():
 
 
 def test_write_data_at_dfi_latency_with_cwl_above_mr2():
-    p = param_sets.load("write_latency_max")
+    # Build the field maxima here, because no parameter set breaks the rule that MR2 encodes CWL
+    p = param_sets.load("write_latency_max").copy(CWL=78, tphy_wrlat=63, tphy_wrdata=15)
     assert p.CWL == p.tphy_wrlat + p.tphy_wrdata and mr2_cwl(p.mr[2]) < p.CWL
     rank = DramRank(p)
     ctrl = ScriptedController(p, rank)
