@@ -10,8 +10,13 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# read the shipped file list without checkers
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell cat $(PROJECT_DIR)/rtl/bfy_dmc.f))
+# read the shipped file list without checkers, the NoC's for NoC units
+ifneq ($(filter bfy_noc_%,$(UNIT)),)
+RTL_LIST := rtl/bfy_noc.f
+else
+RTL_LIST := rtl/bfy_dmc.f
+endif
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell cat $(PROJECT_DIR)/$(RTL_LIST)))
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # front end

@@ -42,7 +42,10 @@ module bfy_noc_req_addr
   localparam int unsigned ENTRY_W = $bits(bfy_noc_addr_t);
   localparam int unsigned QUEUE_COUNT_W = $clog2(NOC_SRC_DEPTH + 1);
 
+  // A mesh of fewer than four columns uses only the low channel bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NOC_CH_W-1:0] chan_field;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CONN_W-1:0] chan;
   logic [NOC_CTRL_ADDR_W-1:0] ctrl_addr;
   bfy_noc_addr_t entry;

@@ -1,0 +1,3 @@
+# NoC schedule checker
+
+export CORE_UTILIZATION = 40

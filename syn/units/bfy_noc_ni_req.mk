@@ -1,0 +1,4 @@
+# Requestor NI of requestor 1
+
+export VERILOG_TOP_PARAMS = REQ_P 1
+export CORE_UTILIZATION = 40

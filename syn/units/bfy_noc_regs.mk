@@ -1,0 +1,3 @@
+# NoC register file
+
+export CORE_UTILIZATION = 40

@@ -1,0 +1,1 @@
+# Full NoC, synthesis and timing only
