@@ -1245,9 +1245,12 @@ that begins at that edge is the *first core cycle* ``R0``.
        are lost, and no response for them is ever returned.
    * - First core cycle ``R0``
      - The NoC runs with the reset schedule, and every slot counter reads
-       0. An AR or AW presented in ``R0`` is accepted in ``R0`` under the
-       usual rules, is in its source queue from ``R0 + 1``, and is sent in
-       the first slot of its connection that it can use.
+       0. Every ready output is still low in ``R0``, because the ports open
+       from a flop and not from the reset itself. An AR or AW presented in
+       ``R0`` is accepted in ``R0 + 1`` under the usual rules, is in its
+       source queue from ``R0 + 2``, and is sent in the first slot of its
+       connection that it can use. ``mem_rready`` and ``mem_bready`` can
+       rise from ``R0 + 1`` too.
    * - APB transfer while the core is in reset
      - Completes with PSLVERR, reads zero, writes nothing. This also holds
        after ``rst_n`` is released, until the release has reached the APB

@@ -75,6 +75,7 @@ module bfy_noc_mem_conn
   logic [NOC_BEAT_CNT_W-1:0] w_beat_q;
   logic [RD_OUT_W-1:0] rd_out_q;
   logic [WR_OUT_W-1:0] wr_out_q;
+  logic live_q;
 
   bfy_noc_addr_t ar_head;
   bfy_noc_addr_t aw_head;
@@ -214,14 +215,24 @@ module bfy_noc_mem_conn
       .count   (b_count)
   );
 
-  assign ni_mem_bready = rst_n && b_space;
+  // Open the ready outputs from a flop one cycle after reset, so that the
+  // reset net never reaches them as logic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign ni_mem_bready = live_q && b_space;
   assign b_take = mem_ni_bvalid && ni_mem_bready;
 
   // R packer and source queue
   bfy_noc_mem_rpack u_rpack (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .conn_rpack_open     (rst_n),
+      .conn_rpack_open     (live_q),
       .mem_ni_rid          (mem_ni_rid),
       .mem_ni_rdata        (mem_ni_rdata),
       .mem_ni_rresp        (mem_ni_rresp),

@@ -82,6 +82,7 @@ module bfy_noc_ni_req
   // acceptance gates
   logic started_q;
   logic running;
+  logic live_q;
   logic ar_open;
   logic aw_open;
   logic aw_route_ready;
@@ -148,11 +149,20 @@ module bfy_noc_ni_req
 
   assign running = regs_ni_run && started_q;
 
-  // The ports take requests in the first core cycle after reset, so the
-  // reset itself gates every ready. A stop refuses AR too, unless a write
-  // waits for data that its master may fetch with a read.
-  assign aw_open = rst_n && running && aw_route_ready;
-  assign ar_open = rst_n && (running || w_pending);
+  // Open the ports from a flop one cycle after reset, so that the reset net
+  // never reaches a ready output as logic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // A stop refuses AR too, unless a write waits for data that its master may
+  // fetch with a read.
+  assign aw_open = live_q && running && aw_route_ready;
+  assign ar_open = live_q && (running || w_pending);
 
   // read requests
   bfy_noc_req_addr #(
@@ -228,7 +238,7 @@ module bfy_noc_ni_req
       .req_wpack_data        (req_ni_wdata),
       .req_wpack_strb        (req_ni_wstrb),
       .req_wpack_last        (req_ni_wlast),
-      .ni_wpack_open         (rst_n),
+      .ni_wpack_open         (live_q),
       .wpack_ni_pending      (w_pending),
       .wpack_inj_head_valid  (w_head_valid),
       .wpack_inj_head_payload(w_head_payload),
