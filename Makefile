@@ -1,4 +1,4 @@
-# Butterfly-DMC build and check targets
+# Butterfly-DMC and Butterfly NoC build and check targets
 
 SHELL := /bin/bash
 PYTHON ?= python3
@@ -8,6 +8,9 @@ RTL_F := rtl/bfy_dmc.f
 SVA_F := rtl/bfy_dmc_sva.f
 SCHED_F := rtl/bfy_sched.f
 LINT_VLT := rtl/lint/bfy_lint.vlt
+NOC_F := rtl/bfy_noc.f
+NOC_SVA_F := rtl/bfy_noc_sva.f
+NOC_LINT_VLT := rtl/lint/bfy_noc_lint.vlt
 COVERAGE_DIR := $(BUILD)/cov
 
 # Build the tests with coverage when test and coverage are asked for in one
@@ -34,6 +37,12 @@ lint-verilator:
 	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module bfy_dmc_top
 	@echo "== lint: verilator, scheduler build"
 	verilator --lint-only -Wall --assert $(LINT_VLT) -f $(SCHED_F) --top-module bfy_sched
+	@echo "== lint: verilator, NoC with checkers"
+	verilator --lint-only -Wall --assert $(LINT_VLT) $(NOC_LINT_VLT) -f $(NOC_F) -f $(NOC_SVA_F) --top-module bfy_noc_top
+	@echo "== lint: verilator, NoC without checkers"
+	verilator --lint-only -Wall $(LINT_VLT) $(NOC_LINT_VLT) -f $(NOC_F) --top-module bfy_noc_top
+	@echo "== lint: verilator, NoC at the 2 x 2 mesh"
+	verilator --lint-only -Wall --assert $(LINT_VLT) $(NOC_LINT_VLT) -f $(NOC_F) -f $(NOC_SVA_F) --top-module bfy_noc_top -GNX_P=2 -GNY_P=2
 	@echo "== lint: verilator passed"
 
 # The shared package serves every build, and no one build uses all of it.
@@ -44,6 +53,10 @@ lint-slang:
 	slang $(SLANG_FLAGS) --top bfy_dmc_top -f $(RTL_F) -f $(SVA_F)
 	@echo "== lint: slang, scheduler build"
 	slang $(SLANG_FLAGS) --top bfy_sched -f $(SCHED_F)
+	@echo "== lint: slang, NoC with checkers"
+	slang $(SLANG_FLAGS) -Wno-unused-package-subroutine --top bfy_noc_top -f $(NOC_F) -f $(NOC_SVA_F)
+	@echo "== lint: slang, NoC at the 2 x 2 mesh"
+	slang $(SLANG_FLAGS) -Wno-unused-package-subroutine --top bfy_noc_top -f $(NOC_F) -f $(NOC_SVA_F) -G NX_P=2 -G NY_P=2
 	@echo "== lint: slang passed"
 
 elab:
@@ -52,6 +65,8 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@echo "== elab: scheduler outputs free of paths from its inputs"
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/sched_boundary.log syn/sched_boundary.ys
+	@echo "== elab: NoC at the reset mesh and the 2 x 2 mesh"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/noc_elab.log syn/noc_elab.ys
 	@echo "== elab passed"
 
 test: test-unit test-top
@@ -65,15 +80,21 @@ ifdef TEST_COVERAGE
 else
 	$(PYTHON) dv/run_tests.py
 endif
+	$(PYTHON) dv/noc/run_tests.py
+	$(PYTHON) dv/noc/run_system_tests.py
 
 model:
 	bash dv/murphi/run_models.sh
+	bash dv/noc/murphi/run_models.sh
 
+# The NoC rows join CI unit by unit, so make mutants runs the NoC rows marked for CI.
 mutants:
 	$(PYTHON) scripts/mutants.py run --all
+	$(PYTHON) scripts/mutants.py --block noc run --ci
 
 mutants-ci:
 	$(PYTHON) scripts/mutants.py run --ci
+	$(PYTHON) scripts/mutants.py --block noc run --ci
 
 clean:
 	rm -rf $(BUILD)

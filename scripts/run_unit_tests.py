@@ -21,6 +21,11 @@ RUNNERS = [
     "dv/unit/datapath/run_datapath_tests.py",
     "dv/unit/apb/run_apb_tests.py",
     "dv/unit/regs_header/run_header_check.py",
+    "dv/noc/unit/router/run_router_tests.py",
+    "dv/noc/unit/inject/run_inject_tests.py",
+    "dv/noc/unit/ni_req/run_ni_req_tests.py",
+    "dv/noc/unit/ni_mem/run_ni_mem_tests.py",
+    "dv/noc/unit/regs_header/run_header_check.py",
 ]
 
 
