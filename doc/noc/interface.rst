@@ -1169,6 +1169,13 @@ A ``CTRL`` write with ``RUN`` 0 stops the NoC at once, and ``CTRL.RUN`` and
 * every flow keeps sending by the schedule, and owed credits keep returning,
   on credit-only flits where no payload is left.
 
+The AR exception lasts from the handshake of the AW to the handshake of the
+last W beat of its burst at the requestor port, even while the last W flit
+still waits in its source queue. An AR accepted under it counts toward the
+outstanding limit and the same-ID rule like any other, and the drain waits
+for its data. A read stops being outstanding in the cycle its last R beat
+is handed to the master, and a write in the cycle its B is handed over.
+
 ``STATUS.IDLE`` is set when nothing is outstanding at any port, every
 source queue, packer and buffer is empty, every credit counter is back at 4
 with no credit owed, no router output holds a flit, and the checker is not
