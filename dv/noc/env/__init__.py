@@ -1,0 +1,1 @@
+"""Butterfly NoC verification environment"""

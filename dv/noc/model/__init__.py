@@ -1,0 +1,1 @@
+"""Butterfly NoC reference model and bound calculator"""
