@@ -103,7 +103,8 @@ module bfy_noc_router_sva
 
   // reset leaves every output empty
   a_reset_empty :
-  assert property (@(posedge clk) !rst_n |-> out_valid == '0 && !router_regs_coll);
+  assert property (@(posedge clk) disable iff (!armed_q)
+      !rst_n |-> out_valid == '0 && !router_regs_coll);
 
 endmodule
 

@@ -380,11 +380,14 @@ class NiMemModel:
         if self.in_reset:
             self.in_reset = False
             self.start = cycle
+
+        # The ready outputs open one cycle after the first core cycle.
+        live = cycle > self.start
         slot = (cycle - self.start) % self.schedule.period
         if sample.slot != slot:
             self.fail(cycle, f"slot counter {sample.slot}, expected {slot}")
 
-        self.check_outputs(cycle, sample)
+        self.check_outputs(cycle, sample, live)
         if sample.viol and self.expect_no_violation:
             self.fail(cycle, f"flow bound violation counted ({sample.viol:#x})")
 
@@ -415,7 +418,7 @@ class NiMemModel:
         self.reset_state()
 
     # outputs predicted for this cycle
-    def check_outputs(self, cycle, sample):
+    def check_outputs(self, cycle, sample, live):
         for req, master in enumerate(sample.master):
             conn = self.conn[req]
             self.check_addr(cycle, req, "AR", conn.ar_buf, master.arvalid, master.ar)
@@ -432,13 +435,13 @@ class NiMemModel:
                               f"strb {strb:#x} last {want_last}")
             closed = len(conn.r_queue)
             change = conn.r_open is not None and master.rid != conn.r_open["id"]
-            want_rready = int(closed < SRC_DEPTH
+            want_rready = int(live and closed < SRC_DEPTH
                               and not (change and closed == SRC_DEPTH - 1))
             if master.rready != want_rready:
                 self.fail(cycle, f"master {req} RREADY {master.rready}, expected {want_rready}")
-            want_bready = int(len(conn.b_queue) < SRC_DEPTH)
-            self.stats["rready_low"] += master.rvalid and not want_rready
-            self.stats["bready_low"] += master.bvalid and not want_bready
+            want_bready = int(live and len(conn.b_queue) < SRC_DEPTH)
+            self.stats["rready_low"] += live and master.rvalid and not want_rready
+            self.stats["bready_low"] += live and master.bvalid and not want_bready
             self.stats["w_buffer_full"] += len(conn.w_buf) == DST_DEPTH
             if master.bready != want_bready:
                 self.fail(cycle, f"master {req} BREADY {master.bready}, expected {want_bready}")

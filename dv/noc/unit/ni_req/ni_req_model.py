@@ -8,7 +8,8 @@ API
         pack_wdata, unpack_wdata, pack_rdata, unpack_rdata, pack_bresp,
         unpack_bresp
     NiReqModel(req, table, period)
-        reset()                  state of the first core cycle
+        reset()                  state of the first core cycle, in which
+                                 every ready is low
         outputs(inp) -> dict     expected outputs of this cycle, from the
                                  state and the inputs sampled in the cycle
         step(inp, out)           end of the cycle: handshakes, decision,
@@ -158,6 +159,7 @@ class NiReqModel:
     def reset(self):
         self.slot = 0
         self.started = True
+        self.live = False
         self.rd_total = 0
         self.wr_total = 0
         self.rd_id = [[0, 0] for _ in range(NUM_ID)]   # count, channel
@@ -201,16 +203,18 @@ class NiReqModel:
         out = {}
         ar_ch, _ = decode(inp["araddr"], inp["chan_pos"])
         aw_ch, _ = decode(inp["awaddr"], inp["chan_pos"])
-        out["arready"] = int((self.running(inp) or self.w_pending())
+        out["arready"] = int(self.live
+                             and (self.running(inp) or self.w_pending())
                              and self.rd_total < RD_OUTSTANDING
                              and self._id_ok(self.rd_id, inp["arid"], ar_ch)
                              and len(self.queues[ar_ch][SUB_AR]) < SRC_DEPTH)
-        out["awready"] = int(self.running(inp)
+        out["awready"] = int(self.live
+                             and self.running(inp)
                              and self.wr_total < WR_OUTSTANDING
                              and self._id_ok(self.wr_id, inp["awid"], aw_ch)
                              and len(self.queues[aw_ch][SUB_AW]) < SRC_DEPTH
                              and len(self.route) < ROUTE_DEPTH)
-        if self.route:
+        if self.live and self.route:
             closing = len(self.held) == FLIT_BEATS - 1 or inp["wlast"]
             ch = self.route[0]
             out["wready"] = int(not closing or len(self.queues[ch][SUB_W]) < SRC_DEPTH)
@@ -373,4 +377,5 @@ class NiReqModel:
         if inp["start"] or not inp["run"]:
             self.started = bool(inp["start"])
         self.flit = next_flit
+        self.live = True
         return events

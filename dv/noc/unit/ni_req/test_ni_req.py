@@ -284,25 +284,43 @@ async def test_reset_in_traffic(dut):
         task.cancel()
     await env.reset(cycles=3)
 
-    # present an AR in the first core cycle
+    # present an AR and an AW in the first core cycle and hold them
     dut.s_axi_arid.value = 33
     dut.s_axi_araddr.value = chan_addr(3, 0x1C0)
     dut.s_axi_arlen.value = 3
     dut.s_axi_arsize.value = 4
     dut.s_axi_arburst.value = INCR
     dut.s_axi_arvalid.value = 1
-    dut.s_axi_awvalid.value = 0
+    dut.s_axi_awid.value = 34
+    dut.s_axi_awaddr.value = chan_addr(2, 0x2C0)
+    dut.s_axi_awlen.value = 0
+    dut.s_axi_awsize.value = 4
+    dut.s_axi_awburst.value = INCR
+    dut.s_axi_awvalid.value = 1
     dut.s_axi_wvalid.value = 0
     first_cycle = env.cycle + 1
     await RisingEdge(dut.clk)
-    taken = [entry for entry in env.handshakes if entry[1] == "ar" and entry[0] >= first_cycle]
-    assert taken and taken[0][0] == first_cycle, f"AR of the first core cycle not taken in it: {taken}"
+    await RisingEdge(dut.clk)
+
+    # both wait out the first core cycle and are taken in the next
+    for channel in ("ar", "aw"):
+        taken = [entry for entry in env.handshakes if entry[1] == channel and entry[0] >= first_cycle]
+        refused = env.ar_refused if channel == "ar" else env.aw_refused
+        assert first_cycle in refused, f"{channel.upper()} not refused in the first core cycle"
+        assert taken and taken[0][0] == first_cycle + 1, \
+            f"{channel.upper()} of the first core cycle not taken in the next: {taken}"
     dut.s_axi_arvalid.value = 0
+    dut.s_axi_awvalid.value = 0
     start = len(env.r_log)
+    b_start = len(env.b_log)
+    await raw.w([(0x5EED, 0xFFFF)])
     await env.wait_for(lambda: any(entry[1] == 33 and entry[4] for entry in env.r_log[start:]), 500,
                        "read after reset")
+    await env.wait_for(lambda: any(entry[1] == 34 for entry in env.b_log[b_start:]), 500,
+                       "write after reset")
     beats = [entry[2] for entry in env.r_log[start:] if entry[1] == 33]
     assert beats == expect_beats(env, chan_addr(3, 0x1C0), 4, 4, INCR)
+    assert env.expect_bytes(chan_addr(2, 0x2C0), 16) == (0x5EED).to_bytes(16, "little")
     await raw.write(31, chan_addr(0, 0x40), [(0xABCD, 0xFFFF)])
     read = await raw.read(32, chan_addr(0, 0x40), 1)
     assert read[0][0] & 0xFFFF == 0xABCD
