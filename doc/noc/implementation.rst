@@ -89,11 +89,13 @@ flops, so they have a whole cycle.
 Results
 -------
 
-The figures below were measured on the NoC RTL before its first commit, with
-``syn/run_flow.sh synth <unit>``, one unit at a time. Cells and area are the
-synthesis figures (``synth_stat.txt``), before buffering, clock tree and fill.
-Slack is in ps. The two network interfaces fail setup, and the table gives
-their failing endpoints beside the worst slack.
+The figures below were measured with ``syn/run_flow.sh synth <unit>``, one
+unit at a time (``make synth`` runs the same command for every NoC unit).
+Cells and area are the synthesis figures (``synth_stat.txt``), before
+buffering, clock tree and fill. Slack is in ps. The router, inject, eject,
+checker and register file were measured on the RTL of their first commit,
+which is unchanged since. The two network interfaces were measured again
+after their ready outputs were moved from the reset net to a flop.
 
 ======================== ======= ======= ======== ======= ======== =======
 Unit                     Cells   Area    WC setup WC hold BC setup BC hold
@@ -104,22 +106,18 @@ Unit                     Cells   Area    WC setup WC hold BC setup BC hold
 ``bfy_noc_eject``        603     44      991.2    79.5    1,042.8  64.4
 ``bfy_noc_check``        14,377  1,879   1,188.2  75.7    1,568.2  37.2
 ``bfy_noc_regs``         33,331  4,247   489.1    63.3    805.1    37.1
-``bfy_noc_ni_req``       88,032  12,393  -4,543.2 56.3    -1,392.8 37.2
-                                         (7,080)           (7,080)
-``bfy_noc_ni_mem``       172,136 23,811  -2,853.1 70.0    -527.6   37.0
-                                         (8,752)           (16)
+``bfy_noc_ni_req``       88,631  12,411  452.7    52.0    782.8    37.2
+``bfy_noc_ni_mem``       172,345 23,821  803.2    79.5    952.4    37.0
 ======================== ======= ======= ======== ======= ======== =======
 
-Every failing path of both interfaces that the timing report lists (the
-worst 20 endpoints per corner, and all 16 at BC in ``bfy_noc_ni_mem``)
-starts at the core reset input ``rst_n``, which both units use as logic to hold
+Every unit meets setup and hold at both corners before placement. The first
+synthesis of the two network interfaces failed setup by 4,543.2 ps
+(``bfy_noc_ni_req``) and 2,853.1 ps (``bfy_noc_ni_mem``) at WC, on paths
+from the core reset input ``rst_n``, which both units used as logic to hold
 their AXI ready outputs low in reset. Before placement that net is one
-unbuffered net (1,893 loads in ``bfy_noc_ni_req``, 1,282 in
-``bfy_noc_ni_mem``) and takes 4.3 ns and 2.9 ns at WC. With the paths from
-``rst_n`` set false in OpenSTA by hand, which no script does, the worst WC
-setup slack is 349.2 ps in ``bfy_noc_ni_req`` (``regs_ni_chan_pos`` to
-``ni_req_awready``) and 781.4 ps in ``bfy_noc_ni_mem`` (``mem_ni_rid`` to
-``ni_mem_rready``). That check was not repeated at BC.
+unbuffered net with 1,893 and 1,282 loads. The ready outputs now open from
+a flop one cycle after reset, as the interface specification (Resets)
+states, and the reset reaches only reset pins.
 
 Not yet run
 -----------
