@@ -23,7 +23,7 @@ TEST_COVERAGE := 1
 endif
 endif
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci formal coverage synth pnr netlist clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model mutants mutants-ci mutants-noc formal coverage synth pnr netlist clean
 
 all: lint elab test
 
@@ -96,12 +96,21 @@ mutants-ci:
 	$(PYTHON) scripts/mutants.py run --ci
 	$(PYTHON) scripts/mutants.py --block noc run --ci
 
+# Every NoC row, with the eqy proofs and the rows that the top-level suite catches (outside CI)
+mutants-noc:
+	$(PYTHON) scripts/mutants.py --block noc run --all
+
 clean:
 	rm -rf $(BUILD)
 
 # Implementation flow on ASAP7, outside CI
+# The NoC is synthesized unit by unit, because its full top is far above
+# the size one synthesis run handles in the memory of a build machine.
+NOC_SYN_UNITS := bfy_noc_router bfy_noc_inject bfy_noc_eject bfy_noc_check bfy_noc_regs bfy_noc_ni_req bfy_noc_ni_mem
+
 synth:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh synth
+	for unit in $(NOC_SYN_UNITS); do BUILD_DIR=$(abspath $(BUILD))/noc_syn bash syn/run_flow.sh synth $$unit || exit 1; done
 
 pnr:
 	BUILD_DIR=$(abspath $(BUILD))/syn bash syn/run_flow.sh pnr
