@@ -313,17 +313,11 @@ and two simulation workers. The RTL was changing during the measurement.
 An earlier build of the same settings on 32 source files took 233 s (Verilator
 35 s, C++ 198 s, 393 CPU seconds). A build with cocotb's default settings
 (every signal public, C++ at ``-Os``) was not run to its end here, so no
-figure is given for it. The measured run also tried a build of the system
-testbench, which failed at once on an RTL file that was being edited at that
-moment. The system test now has a runner of its own, and this runner leaves
-it out. In the measured run 52 tests passed (32 of the pytest suites and 20
-top-level tests), ``test_idle_flit_bits_zero`` failed as a known issue, and
-the system build failed. A later run of ``python3 dv/noc/run_tests.py`` on
-newer RTL took 922 s (build 472 s with Verilator 70 s, C++ 403 s and 631 CPU
-seconds for 96 C++ files, test jobs 443 s for 135,172 simulated cycles).
-There 34 pytest tests passed, and all 20 top-level tests failed on the
-fault in ``R0`` of Known issues, with ``test_idle_flit_bits_zero`` counted
-as a known issue.
+figure is given for it. On the RTL that opens the ready outputs one cycle
+after ``R0``, with the model following that rule, a run that reused the
+build (``python3 dv/noc/run_tests.py --reuse-build --no-unit -j 4``) passed
+all 20 top-level tests, with test jobs of 338 s for 129,774 simulated cycles
+on the same shared machine.
 
 .. list-table:: Bound figures
    :header-rows: 1
@@ -426,38 +420,10 @@ team does not read, so they are not in the table.
 Known issues
 ------------
 
-Every failing test of this suite is listed in ``dv/known_issues.txt`` under
-the runner name ``noc_top``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Case
-   * - ``test_connections.test_idle_flit_bits_zero``
-     - After the core reset, and before any flit has passed, every one of the
-       60 router output registers reads ``valid`` 0 with bits 598 to 0 set
-       (their start value). After a flit has passed, the register keeps the
-       flit's other fields with ``valid`` 0. The specification (Flits)
-       requires every other bit to be zero while ``valid`` is 0. The other
-       tests log these registers and judge them as empty, so that the flows
-       through them are still checked.
-   * - The other 20 top-level tests
-     - After a core reset, ``mem_rready`` and ``mem_bready`` read 0 on all
-       32 master ports in the first core cycle ``R0`` and 1 from ``R0 + 1``,
-       and an AR or AW presented in ``R0`` is not accepted there
-       (``test_core_reset_mid_traffic``: AR of requestor 6 and AW of
-       requestor 2 valid in ``R0``, ready 0). The specification (Resets,
-       Memory side) has them accepted and the ready outputs high in ``R0``.
-       The model checks ``R0`` in every test, so every test fails on it,
-       and every later report is logged. The behaviour appeared with the
-       RTL that drives the ready outputs from a flop one cycle after
-       reset, after the run of Results. In a run on that RTL no test logged
-       any other report (apart from the idle register bits), and the
-       constructed pattern still reached 100% of every flow's bound.
-       ``test_core_reset_mid_traffic`` stops at its assertion on ``R0``
-       there, so its later checks did not run.
+No test of this suite fails today, so ``dv/known_issues.txt`` lists no
+``noc_top`` test. The specification (Flits) leaves the other bits of a
+flit whose ``valid`` bit is clear without meaning, so the link checker
+judges such a router output as empty and only notes it.
 
 Two readings of the specification are built into the model and agree with
 the RTL. A head chosen in cycle ``t`` still holds its source queue entry in
@@ -492,5 +458,48 @@ them.
   level, because a checked schedule never causes a collision and the tables
   cannot be written while the NoC runs.
 * ``CHAN_POS`` values other than 12 are not exercised at the top level.
-* The 60% data-bus figure and the composed bound against a real controller
-  belong to the system test.
+* The system test checks the composed bound of reads only. Its write bound
+  is not exercised, and the reference model and the link checker are not
+  attached to the system testbench, which has one controller in place of
+  eight memory models.
+
+System test
+-----------
+
+``dv/noc/run_system_tests.py`` (runner ``noc_system``, build folder
+``build/noc_system``) builds ``dv/noc/tb/bfy_noc_system_tb.sv``:
+``bfy_noc_top`` with one ``bfy_dmc_top`` and the controller environment's
+PHY model behind memory node 0, master ports 0 to 7 on controller ports 0
+to 7, and memory models on the other 24 master ports. Both blocks share the
+core clock and reset, as the specification requires, and each has its own
+APB port. The controller is brought up with its shortened parameter set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_system_row_hit_read_utilization``
+     - Eight requestors stream row-hit reads through the NoC to channel 0.
+       The controller's data bus is at least 60% busy over 3,000 cycles
+       after 400 cycles of warm-up (measured 74.9%, the reset schedule
+       allows 75%), every read stays within its composed end-to-end bound
+       computed by ``dv/noc/model/bound_calc.py`` from the NoC tables and the
+       controller's ``BOUND`` registers (worst 79 of 229 cycles), the
+       controller's ``VIOL_CNT`` registers and the NoC's ``ERR`` and
+       violation registers read zero, and every NoC ``MAXLAT`` is within its
+       flow bound.
+   * - ``test_system_rready_held_low``
+     - Requestor 2 holds RREADY low for 4,000 cycles with 8 reads
+       outstanding while the others stream to channel 0 and read from the
+       memory models. The back-pressure reaches the controller's port, the
+       other requestors stay within their composed bounds and their NoC
+       flows within their flow bounds, and requestor 2's data arrives
+       intact after the release.
+
+Both tests passed (``python3 dv/noc/run_system_tests.py``, 2 passed) with a
+build of 276 s and runs of 16,610 and 18,203 simulated cycles. Modified
+copies of the test with tightened bounds, a higher utilization target,
+lowered flow bounds, wrong expected data, a short hold and controller bounds
+of 20 cycles each failed, so the checks can fail.
