@@ -172,9 +172,14 @@ D   Cross the core reset into pclk from a flop of its own instead of the core
     reset net, and move the bridge mutant rows to their lines
 E   Merge the monitor's exact age past 131,071 cycles, VIOL with the count,
     and the irq timing
+F   Give the generators' refresh busy flags the bank open state from before
+    the initialization clear, so that no path runs from the start input
+    through them to the refresh PREA
 === ==========================================================================
 
-E is today's RTL. It differs from D only in ``bfy_lat_mon``, whose start
+F is today's RTL. It differs from E only in ``bfy_sched`` (its bank timers
+and command generators), so the figures of every other unit on E hold for
+F. The full design's synthesis was not run again on F. E differs from D only in ``bfy_lat_mon``, whose start
 FIFO now keeps a small age count per entry and whose violation flag reaches
 the register file a cycle earlier, so the figures of every other unit on D
 hold for E. D differs from C only by one flop in ``bfy_apb_bridge``, which
@@ -190,7 +195,7 @@ Unit                         RTL Cells   Area    WC setup WC hold BC setup BC ho
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
 ``bfy_dmc_top``              E   573,500 79,651  763.5    35.9    1,364.1  30.8
-``bfy_sched`` (8 requestors) C   44,482  5,377   651.2    64.5    1,307.8  35.3
+``bfy_sched`` (8 requestors) F   43,457  5,282   633.7    64.5    1,299.7  35.3
 ``bfy_axi_port``             C   60,488  8,504   443.1    75.4    496.2    35.9
 ``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
 ``bfy_rdata_path``           A   10,295  1,530   883.4    35.9    988.9    28.3

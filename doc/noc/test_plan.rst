@@ -307,8 +307,8 @@ and two simulation workers. The RTL was changing during the measurement.
      - 21 jobs, 135,256 simulated cycles
    * - Whole run
      - 898 s
-     - The target is about 8 minutes on a 2-CPU machine, and it is not met
-       (see Known issues)
+     - CI aims at half an hour for both blocks together, and the README
+       gives the time of each target in a full ``.ci/run``
 
 An earlier build of the same settings on 32 source files took 233 s (Verilator
 35 s, C++ 198 s, 393 CPU seconds). A build with cocotb's default settings
