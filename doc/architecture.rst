@@ -104,7 +104,12 @@ internal cycle of entry, with the entry phase) and can withdraw it
 (``gen_arb_withdraw``). The arbiter clears a slot when it issues it. Each
 ``bfy_bank_timer`` gives, for the next internal cycle, its open row and a
 four-bit vector of DFI phases at which ACT, RD/WR and PRE meet its own
-constraints. ``bfy_rank_timer`` gives the same vectors per bank group for
+constraints. It also gives the open state without the initialization clear
+(``bank_gen_open_cmd_d``), which only the generators' refresh busy flags
+read, so that no path runs from ``regs_sched_init_start`` through those
+flags to the refresh PREA. The two differ only in the cycle of an
+initialization start, where the refresh engine either ignores the flags or
+sees every bank closed by a REF. ``bfy_rank_timer`` gives the same vectors per bank group for
 ACT, RD and WR against the rank constraints, updated with the commands placed
 in the current cycle, so the arbiter loop holds no counter compare.
 ``bfy_refresh`` owns the bus through ``ref_arb_own`` and ``ref_arb_maint``
