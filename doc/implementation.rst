@@ -318,10 +318,19 @@ delay the start of the initialization by one cycle and would open the AXI
 ports for one cycle when software starts a new initialization without a
 drain, so it is not the fix. The fix that keeps every cycle gives the
 generators the bank timers' open state from before the initialization
-clear. It is not made yet, because it moves mutant rows of ``bfy_cmd_gen``
-and ``bfy_bank_timer``, needs the equivalence proof of row 25 again, and
-needs the scheduler's layout again, whose detailed routing alone takes over
-2 hours on this machine and cannot run beside another unit's.
+clear, and it is the one made on F.
+
+The fix that keeps every cycle is made on F. The generators' refresh busy
+flags now take the bank open state from before the initialization clear
+(``bank_gen_open_cmd_d``). After synthesis on F the worst path from
+``regs_sched_init_start`` has +904.2 ps of WC setup slack and ends at a
+generator's slot register, and the scheduler's unit tests (20), ``make
+formal`` (15 proofs and 4 simulation runs), the top-level suite (130 tests)
+and the five mutant rows of the two changed files pass, the equivalence proof
+of row 25 included. A layout of ``bfy_sched`` on F was started with ``syn/run_flow.sh pnr
+bfy_sched``. It reached detailed routing (24,326 violations after the first
+pass and 6,123 after the second) and had not finished when this record was
+written, so it has no result here.
 
 Feed-throughs
 ~~~~~~~~~~~~~

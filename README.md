@@ -197,7 +197,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 93.4%, 90.7%, 90.2%, 91.7%, 92.0%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed at -4.9 ps WC setup on an input path (listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed at -4.9 ps WC setup on an input path before today's fix, its layout on the fixed RTL not finished (listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (478 of 478 points) | `make test coverage` |
 | RTL branch coverage | 90% | 100.0% (528 of 528 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
@@ -228,9 +228,11 @@ features not yet built for both blocks, with the reason for each.
 For the controller the open item is the scheduler's layout. The scheduler
 now takes the bank open state of its refresh busy flags from before the
 initialization clear, which removes the input path that missed WC setup by
-4.9 ps, and a new layout of `bfy_sched` on that RTL is in progress. The
-other six units pass `make pnr` on today's RTL, which they share with the
-layouts that passed.
+4.9 ps. A layout of `bfy_sched` on that RTL was started but had not left
+detailed routing when this record was written, so `make pnr` has not yet
+passed on one RTL for all seven units and the controller is not yet
+released as 1.0. The other six units pass `make pnr` on RTL that the fix
+does not touch.
 
 For the NoC, no unit has been laid out yet, `bfy_noc_top` has not been
 synthesized as a whole (about 1.7 million cells), NoC coverage and NoC
