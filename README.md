@@ -148,25 +148,30 @@ stamp or data is missing, incomplete or from other sources. On its own,
 Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
-`.ci/run` was timed from a clean clone with an empty HOME. On the final
-tree, on 6 CPUs with no other build running, the whole run took 1,598 s,
-split as below. A run of the same tests on 6 CPUs shared with a unit layout
-and the netlist check took 1,777 s. On 2 CPUs (`taskset -c 0,1`) an earlier
-tree without the specification tests took 3,077 s in full.
+`.ci/run` was timed from a clean clone with an empty HOME on today's tree,
+on 5 CPUs (`taskset -c 0-4`) of a machine that was running the scheduler's
+layout beside it. The run had passed every target up to the NoC top-level
+suite when this was written, and the rest had not finished. The figures are
+therefore upper bounds for an idle machine and cover only the finished
+targets. On an earlier tree without the NoC, on 6 idle CPUs, the whole run
+took 1,598 s.
 
-| Target, 6 CPUs | Time |
+| Target, 5 shared CPUs | Time |
 |---|---|
-| Package installation, `make lint` and `make elab` | 36 s |
-| `make test`, unit runners built with coverage | 192 s |
-| `make test`, model and environment pytest suites | 430 s |
-| `make test`, top level with its build | 366 s |
-| `make coverage`, from the test data | 4 s |
-| `make formal` | 85 s |
-| `make mutants`, 30 rows with 4 eqy proofs | 485 s |
+| Package installation, `make lint` and `make elab` (both blocks) | 167 s |
+| `make test`, unit runners of both blocks, the controller's built with coverage | 633 s |
+| `make test`, environment pytest suite | 30 s |
+| `make test`, model pytest suite with the bound calculator | 569 s |
+| `make test`, controller top level with its build | 988 s |
+| `make test`, NoC top level with its build and its pytest suites | 762 s |
+| `make test`, NoC system test, `make coverage`, `make formal`, `make mutants` | not finished when this was written |
 
-`python3 dv/noc/run_noc_smoke.py` builds the NoC alone and runs its smoke
-test. It stays outside CI, because the top-level suite covers the same
-paths.
+The bound calculator now computes the closed bounds of its shorter-tRCD
+sweep once per parameter set and run and shares them between every
+calculator. A set that a run has seen before costs about a tenth of its
+first computation, while the first computation costs about the same as
+before (about 34 s against 38 s for 12 sets), so the model suite gains
+only where tests repeat a set.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 Yices, Python 3.11 and the packages in `dv/requirements.txt`. `.ci/run`
