@@ -150,8 +150,8 @@ or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME on today's tree,
 on 5 CPUs (`taskset -c 0-4`) of a machine that was running the scheduler's
-layout beside it. The run had passed every target up to the NoC top-level
-suite when this was written, and the rest had not finished. The figures are
+layout beside it. The run had passed every target up to `make formal` when
+this was written, and `make mutants` had not finished. The figures are
 therefore upper bounds for an idle machine and cover only the finished
 targets. On an earlier tree without the NoC, on 6 idle CPUs, the whole run
 took 1,598 s.
@@ -164,7 +164,10 @@ took 1,598 s.
 | `make test`, model pytest suite with the bound calculator | 569 s |
 | `make test`, controller top level with its build | 988 s |
 | `make test`, NoC top level with its build and its pytest suites | 762 s |
-| `make test`, NoC system test, `make coverage`, `make formal`, `make mutants` | not finished when this was written |
+| `make test`, NoC system test with its build | 444 s |
+| `make coverage`, from the test data (100.0% of lines and branches) | 10 s |
+| `make formal` | 182 s |
+| `make mutants`, 30 controller rows and the 15 NoC rows marked for CI | not finished when this was written |
 
 The bound calculator now computes the closed bounds of its shorter-tRCD
 sweep once per parameter set and run and shares them between every
