@@ -255,14 +255,14 @@ Unit                RTL Routed DRC WC setup WC hold BC setup BC hold Cells  Area
 ``bfy_regs``        C   yes    0   382.4    16.6    473.1    17.9    11,194 1,213
 ``bfy_apb_bridge``  D   yes    0   1,656.5  0.8     1,793.2  20.1    1,264  142
 ``bfy_wdata_path``  D   yes    0   44.3     68.7    606.2    26.6    24,178 2,332
-``bfy_sched``       D   yes    0   -4.9     81.5    1,016.8  36.9    54,164 6,047
+``bfy_sched``       F   yes    0   83.4     82.4    1,044.5  36.4    53,087 5,938
 ``bfy_lat_mon``     E   yes    0   721.3    83.1    1,360.5  37.9    31,978 3,992
 ``bfy_axi_port``    D   yes    0   113.5    79.2    348.2    36.3    75,406 9,799
 =================== === ====== === ======== ======= ======== ======= ====== =====
 
 Cells and area in this table are the instances of the routed unit, with
 buffers, clock tree, hold buffers and tap cells and without fill. Every
-routed unit except ``bfy_sched`` passes ``make pnr``: every net is routed,
+routed unit passes ``make pnr``: every net is routed,
 the router reports no DRC violation, and no slack is negative at either
 corner.
 ``bfy_rdata_path`` carries the 3,184 hold buffers described under Input
@@ -327,10 +327,11 @@ flags now take the bank open state from before the initialization clear
 generator's slot register, and the scheduler's unit tests (20), ``make
 formal`` (15 proofs and 4 simulation runs), the top-level suite (130 tests)
 and the five mutant rows of the two changed files pass, the equivalence proof
-of row 25 included. A layout of ``bfy_sched`` on F was started with ``syn/run_flow.sh pnr
-bfy_sched``. It reached detailed routing (24,326 violations after the first
-pass and 6,123 after the second) and had not finished when this record was
-written, so it has no result here.
+of row 25 included. The layout of ``bfy_sched`` on F (``syn/run_flow.sh pnr bfy_sched``, part
+of ``make pnr``) passes: every net is routed, the router reports no DRC
+violation (24,326 after its first pass, none after its last), and the slack
+is +83.4 ps WC setup, +82.4 ps WC hold, +1,044.5 ps BC setup and +36.4 ps BC
+hold. With it every unit passes ``make pnr`` on today's RTL.
 
 Feed-throughs
 ~~~~~~~~~~~~~

@@ -1,6 +1,8 @@
 # Butterfly-DMC and Butterfly NoC
 
 This repository holds two blocks of an automotive central-compute SoC.
+Butterfly-DMC is released as 1.0 (tag `v1.0`). The Butterfly NoC is
+complete in RTL and tests and not yet laid out.
 
 Butterfly-DMC is a predictable DDR4 memory controller. It serves eight AXI4
 requestors on one 64-bit DDR4-2933 rank through a DFI 1:4 interface, gives
@@ -150,10 +152,8 @@ or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME on today's tree,
 on 5 CPUs (`taskset -c 0-4`) of a machine that was running the scheduler's
-layout beside it. The run had passed every target up to `make formal` when
-this was written, and `make mutants` had not finished. The figures are
-therefore upper bounds for an idle machine and cover only the finished
-targets. On an earlier tree without the NoC, on 6 idle CPUs, the whole run
+layout beside it, and every target passed. The figures are therefore
+upper bounds for an idle machine. On an earlier tree without the NoC, on 6 idle CPUs, the whole run
 took 1,598 s.
 
 | Target, 5 shared CPUs | Time |
@@ -167,7 +167,9 @@ took 1,598 s.
 | `make test`, NoC system test with its build | 444 s |
 | `make coverage`, from the test data (100.0% of lines and branches) | 10 s |
 | `make formal` | 182 s |
-| `make mutants`, 30 controller rows and the 15 NoC rows marked for CI | not finished when this was written |
+| `make mutants`, 30 controller rows with 4 eqy proofs | 914 s |
+| `make mutants`, the 15 NoC rows marked for CI | 324 s |
+| Whole run | 5,024 s |
 
 The bound calculator now computes the closed bounds of its shorter-tRCD
 sweep once per parameter set and run and shares them between every
@@ -205,7 +207,7 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 93.4%, 90.7%, 90.2%, 91.7%, 92.0%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed at -4.9 ps WC setup on an input path before today's fix, its layout on the fixed RTL not finished (listed) | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed on today's RTL with 0 DRC violations at +83.4 ps WC setup, +82.4 ps WC hold, +1,044.5 ps BC setup and +36.4 ps BC hold, so every unit passes | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (478 of 478 points) | `make test coverage` |
 | RTL branch coverage | 90% | 100.0% (528 of 528 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
@@ -233,14 +235,10 @@ are also listed in `dv/known_issues.txt`.
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built for both blocks, with the reason for each.
 
-For the controller the open item is the scheduler's layout. The scheduler
-now takes the bank open state of its refresh busy flags from before the
-initialization clear, which removes the input path that missed WC setup by
-4.9 ps. A layout of `bfy_sched` on that RTL was started but had not left
-detailed routing when this record was written, so `make pnr` has not yet
-passed on one RTL for all seven units and the controller is not yet
-released as 1.0. The other six units pass `make pnr` on RTL that the fix
-does not touch.
+The controller has no open entry. The scheduler now takes the bank open
+state of its refresh busy flags from before the initialization clear, which
+removed the input path that missed WC setup by 4.9 ps, and every unit
+passes `make pnr` on today's RTL.
 
 For the NoC, no unit has been laid out yet, `bfy_noc_top` has not been
 synthesized as a whole (about 1.7 million cells), NoC coverage and NoC
