@@ -84,9 +84,7 @@ Output load                    2 fF
 
 Ports named ``apb_*`` and ``presetn`` belong to ``pclk``, and every other
 port belongs to ``clk``. The 30% budgets assume that the logic on the other
-side of a unit port uses no more than that share of the cycle. The
-``pclk`` period is not given by the specification (APB may run at any
-frequency), so 200 MHz was chosen as a demanding case.
+side of a unit port uses no more than that share of the cycle.
 
 The two clocks are asynchronous, and one exception covers every path
 between them. Such a path is bounded to one ``clk`` period rather than cut.

@@ -51,7 +51,7 @@ Clocks, resets and interrupt
    * - ``pclk``
      - in
      - 1
-     - APB clock, any frequency
+     - APB clock, up to 200 MHz
    * - ``presetn``
      - in
      - 1
@@ -333,25 +333,27 @@ order, whatever the IDs. ``rid`` and ``bid`` echo the request's ID.
 Acceptance
 ~~~~~~~~~~
 
-A port keeps up to 8 read and 8 write bursts outstanding. A burst is
-outstanding from its AR or AW handshake until its last R beat or its B
-handshake. Every port has its own read-return buffer of 8 lines and write
-buffer of 8 lines.
+A port keeps up to 8 read and 8 write bursts outstanding. A burst counts
+as outstanding from the cycle after its AR or AW handshake through the
+cycle of the handshake of its last R beat or of its B. Every port has its
+own read-return buffer of 8 lines and write buffer of 8 lines.
 
-The port accepts W beats only of bursts whose AW it has accepted, and only
-into a free line of its write buffer. A write-buffer line is taken by the
-first W beat that touches it. It stays taken after its WR is on DFI, because
-the line is read from the buffer just before its data clocks, and it is
-free again in the cycle after its write access completes (see Write data).
-The port may then reuse it for a new line. Lines are taken and freed in
-order.
+The port accepts a W beat from the cycle after the AW handshake of its
+burst, not in that cycle, and only into a free line of its write buffer. A
+write-buffer line is taken by the first W beat that touches it. It stays
+taken after its WR is on DFI, because the line is read from the buffer just
+before its data clocks, and it is free again in the cycle after its write
+access completes (see Write data). The port may then reuse it for a new
+line. Lines are taken and freed in order.
 
 While all 8 lines are taken, including lines whose WR is on DFI and whose
 data clocks have not come, WREADY is low for a beat that needs a new line.
 W beats of a burst that makes no DRAM access store nothing and take no
 line, but they wait while all 8 lines are taken. AWREADY does not depend on
 the write buffer: it is high while fewer than 8 write bursts are outstanding
-and the port is open and not draining. Read-return lines are reserved lowest
+and the port is open and not draining. ARREADY is high while fewer than 8
+read bursts are outstanding and the port is open and either not draining or
+under the exception given in Drain. Read-return lines are reserved lowest
 free index first.
 
 All ready outputs are low while ``rst_n`` is asserted and until
@@ -376,10 +378,15 @@ the stream per cycle.
 * When a read line and a write line are both ready, the write line enters.
   Otherwise the oldest ready line of the waiting kind enters. Lines of one
   kind enter in burst order.
-* A burst that makes no DRAM access enters no stream. It is answered in its
-  turn among the responses. Out of range is judged per burst from its start
-  address, which gives the per-line answer for every burst that keeps the
-  4 KB rule. DECERR takes precedence over SLVERR.
+* A burst that makes no DRAM access enters no stream. The port splits its
+  read bursts into lines in AR order, and a read burst of this kind still
+  takes one cycle of that split. That cycle is the first after both its AR
+  handshake and the entry of the previous read line (or the previous such
+  cycle), and the next read line is ready no earlier than the cycle after
+  it. The burst is answered in its turn among the responses. Out of
+  range is judged per burst from its start address, which gives the
+  per-line answer for every burst that keeps the 4 KB rule. DECERR takes
+  precedence over SLVERR.
 
 A line that enters the stream in cycle ``s`` enters its command generator in
 cycle ``s + 2`` (the address-mapper stage) when the generator has room. The
@@ -404,12 +411,15 @@ Responses
 ~~~~~~~~~
 
 A read line's first R beat is valid 4 cycles after the line completes (see
-Read data) at the earliest, and the beats of consecutive lines follow one per
-cycle. The B response of a write burst is valid in the cycle after the last
-of its lines has completed (data sent on DFI) at the earliest. A burst that
-makes no DRAM access gets its B response 2 cycles after its last W beat, or
-its first R beat 2 cycles after its AR, at the earliest. The response of a
-burst is the worst of its lines, DECERR over SLVERR over OKAY.
+Read data), or in the cycle after the handshake of the previous R beat if
+that is later, and the beats of consecutive lines follow one per cycle. The
+B response of a write burst is valid in the cycle after the last of its
+lines has completed (data sent on DFI), or in the cycle after the previous
+B handshake if that is later. A burst that makes no DRAM access gets its B
+response 2 cycles after its last W beat, or its first R beat 2 cycles after
+its AR, at the earliest. The B response of a write burst is the worst of
+its lines, DECERR over SLVERR over OKAY, and every R beat carries the
+response of its own line.
 
 .. list-table::
    :header-rows: 1
@@ -568,6 +578,64 @@ the monitor counts one violation for the requestor and sets its bit in
 ``VIOL``, while ``CTRL.MON_EN`` is set. An access that completes with a
 latency at or under its bound is never counted.
 
+The bound calculator gives these bounds, in cycles, for the register reset
+values, the reset partition included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requestor
+     - Open read
+     - Closed read
+     - Open write
+     - Closed write
+   * - 0
+     - 50
+     - 226
+     - 47
+     - 224
+   * - 1
+     - 50
+     - 235
+     - 47
+     - 227
+   * - 2
+     - 50
+     - 244
+     - 47
+     - 237
+   * - 3
+     - 50
+     - 248
+     - 47
+     - 245
+   * - 4
+     - 50
+     - 260
+     - 47
+     - 253
+   * - 5
+     - 50
+     - 264
+     - 47
+     - 261
+   * - 6
+     - 50
+     - 272
+     - 47
+     - 265
+   * - 7
+     - 50
+     - 276
+     - 47
+     - 273
+
+You can print the bounds of another parameter set with
+``python3 dv/model/bound_calc.py NAME``, where ``dv/tests/cases/NAME.json``
+gives the set's timing, DFI timing, mode register and partition values
+(``ddr4_2933_jedec`` differs from the reset values only in power-up waits,
+which do not enter the bounds, and gives the table above).
+
 For every completed access, ``MAXLAT`` of its requestor and class is raised
 to its latency if larger. A requestor's reads complete in start order and so
 do its writes.
@@ -625,13 +693,17 @@ meets its wait.
 ``STATUS.INIT_BUSY`` are both clear (before the first initialization) or
 while ``STATUS.DRAINED`` is set. Otherwise the write ends with PSLVERR and
 starts nothing. A second initialization first clears ``STATUS.INIT_DONE``
-and closes the ports.
+and closes the ports. It drives ``dfi_reset_n`` and ``dfi_cke`` low from the
+cycle in which ``dfi_init_start`` rises, two cycles after the core cycle of
+its ``INIT_START`` write, so the DRAM content is lost. It then runs every
+step.
 
 Every wait ends in the first cycle ``e`` with ``4 e >= 4 d + W`` and
 ``e >= d + 1``, where ``d`` is the cycle of the event it is counted from and
 ``W`` the wait in clocks (``T_RESET_CYC`` and ``T_CKE_CYC`` count cycles, and
 a value of 0 acts as 1). ``dfi_init_start`` is high from the cycle after the
-start until ``I``. ``CTRL.TRAIN_EN`` is sampled when the ZQCL wait ends.
+start until ``I``. Step 7 uses the value that ``CTRL.TRAIN_EN`` holds in
+the cycle before the waits of step 6 end.
 
 Refresh
 ~~~~~~~
@@ -660,16 +732,19 @@ From the due cycle on, the refresh is pending and the engine drains.
 * After the refresh every bank is idle, and every generator chooses its
   command again from the idle state.
 
-A refresh that falls due while another is pending is served next, with its
-own delay, and at most one is held this way. Its PREA also waits until
-``tRFC`` after the previous REF. This never happens while
-``tREFI`` / 4 cycles is longer than a whole refresh, which every bound
-assumes. A refresh that falls due while one is pending and another is
-held is a configuration error. It is dropped and never placed, and the
-refreshes after it keep their due cycles.
+A refresh that falls due while another is pending is served after it, with
+its own delay. Its PREA also waits until ``tRFC`` after the previous REF.
+This never happens while ``tREFI`` / 4 cycles is longer than a whole
+refresh, which every bound assumes. Refreshes are served in due order, and
+at most two wait for their REF, also while a third is in its ``tRFC`` wait.
+A refresh that falls due while two wait is a configuration error. It is
+dropped and never placed, and the refreshes after it keep their due cycles.
+A REF on DFI in the due cycle of another refresh counts first, so the
+refresh that it serves no longer waits in that cycle.
 
-The due-to-REF delay (REF cycle minus due cycle) is kept in ``REF_MAX``. A
-delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``.
+The due-to-REF delay of a REF is its cycle minus the due cycle of the
+refresh it serves under these rules. ``REF_MAX`` keeps the largest delay,
+and a delay over ``REF_LIMIT`` sets ``ERR.REF_LATE``.
 
 The latency analysis lets each access meet at most one refresh, so a bound
 must not exceed ``tREFI`` div 4 - ``P`` cycles. Here ``P`` is the longest
@@ -1068,6 +1143,12 @@ standard (JESD79-4), speed bin and refresh tables.
      - 20
      - 183350
      - cycles, 500 us
+
+Software must keep the relations of JESD79-4 between the values
+(``tCCD_L`` at least ``tCCD_S``, ``tRRD_L`` at least ``tRRD_S``, ``tWTR_L``
+at least ``tWTR_S``). The controller checks only the minimums in the table.
+With ``tCCD_L`` below 4, for example, two reads of one bank group are placed
+with overlapping data bursts.
 
 Mode register reset values: MR0 0x0F74 (BL8, CL 21, DLL reset, WR 22), MR1
 0x0001, MR2 0x0028 (CWL 16), MR3 0x0000, MR4 0x0000, MR5 0x0400 (data mask

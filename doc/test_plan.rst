@@ -454,7 +454,7 @@ Data, monitor, refresh and resets
 Refresh configuration errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A refresh that falls due while one is pending and another is held is a
+A refresh that falls due while two others wait for their REF is a
 configuration error (Refresh). It is dropped and never placed, and the
 refreshes after it keep their due cycles. No drain of the whole design is
 that long, so only the refresh unit testbench reaches the case, by holding

@@ -56,7 +56,7 @@ Clocks, resets and interrupt
    * - ``pclk``
      - in
      - 1
-     - APB clock, any frequency
+     - APB clock, up to 200 MHz
    * - ``presetn``
      - in
      - 1
@@ -200,9 +200,21 @@ row 0 at the top). Row 1 is the memory row. East is ``x + 1`` and south is
      - 8 to 11
      - Requestor NI of requestor ``q = 4 + x``
 
-Each node has one router and one NI. The 2 by 2 mesh of the formal proofs
-follows the same rule (requestors 0 and 1 on row 0, memory NIs of channels 0
-and 1 on row 1).
+Each node has one router and one NI.
+
+``bfy_noc_top`` also builds as a 2 by 2 mesh (parameters ``NX_P`` and
+``NY_P`` set to 2), the size for the formal proofs. It follows every rule of
+this document with 2 requestors, 2 channels and 4 nodes. Requestors 0 and 1
+sit at nodes 0 and 1 on row 0, and the memory NIs of channels 0 and 1 at
+nodes 2 and 3 on row 1. Connection ``c = 2 q + ch`` has the request flow
+``c`` and the response flow ``4 + c``, and master port ``k = 2 ch + q``
+drives AXI port ``q`` of controller ``ch``. With ``N = 4`` nodes the
+checker walk takes ``4 P + 2`` cycles. A ``TABLE`` entry that names a peer
+above 1 is outside the field's range at every node. ``VIOL_BITS0`` holds
+flows 0 to 7, and ``VIOL_BITS1``, the ``TABLE`` words of nodes 4 to 11 and
+the ``BOUND``, ``MAXLAT`` and ``VIOL_CNT`` words of flows 8 to 63 address
+no register. Its reset schedule is given in Connections, paths and the
+reset schedule and in Registers, and its channel decode in Address decode.
 
 Router
 ------
@@ -759,6 +771,76 @@ apart. The reset values of the ``TABLE`` registers are given in Registers.
 If the package and this table ever differ, ``python3 scripts/noc_schedule.py
 --check`` reports it and the package holds.
 
+The reset schedule of the 2 by 2 mesh has period 5 (``PERIOD`` resets to 5)
+and gives every flow one slot. Its tables, period and flow bounds are the
+register file constants ``TABLE_RESET_2X2``, ``PERIOD_RESET_2X2`` and
+``BOUND_RESET_2X2``, and ``python3 scripts/noc_schedule.py --nx 2 --ny 2
+--period 5 --slots 1`` prints the same tables.
+
+.. list-table:: Connections of the 2 by 2 mesh and its reset schedule
+   :header-rows: 1
+
+   * - ``c``
+     - ``q``
+     - ``ch``
+     - Requestor node
+     - Memory node
+     - Master port
+     - ``h``
+     - ``D``
+     - Request slots
+     - Response slots
+     - Request bound
+     - Response bound
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 2
+     - 0
+     - 1
+     - 3
+     - 4
+     - 2
+     - 18
+     - 13
+   * - 1
+     - 0
+     - 1
+     - 0
+     - 3
+     - 2
+     - 2
+     - 4
+     - 2
+     - 4
+     - 19
+     - 14
+   * - 2
+     - 1
+     - 0
+     - 1
+     - 2
+     - 1
+     - 2
+     - 4
+     - 2
+     - 1
+     - 19
+     - 14
+   * - 3
+     - 1
+     - 1
+     - 1
+     - 3
+     - 3
+     - 1
+     - 3
+     - 0
+     - 0
+     - 18
+     - 13
+
 Address decode
 --------------
 
@@ -771,6 +853,9 @@ address ``{addr[34 : pos + 2], addr[pos - 1 : 0]}`` on ``mem_araddr`` or
 unchanged. Every address reaches a channel, and the NoC makes no decode
 error.
 
+In the 2 by 2 mesh ``addr[pos + 1]`` is ignored, so ``ch = addr[pos]``, and
+both bits are still removed from the controller address.
+
 AXI behaviour
 -------------
 
@@ -778,9 +863,11 @@ Acceptance
 ~~~~~~~~~~
 
 A requestor NI keeps up to 16 read and 16 write bursts outstanding, over all
-channels together. A read burst is outstanding from its AR handshake until
-its last R beat is handed to the master, and a write burst from its AW
-handshake until its B is handed to the master.
+channels together. For this limit and for the same-ID rule, a read burst
+counts as outstanding from its AR handshake through the cycle in which its
+last R beat is handed to the master, and a write burst from its AW handshake
+through the cycle in which its B is handed to the master. From the next
+cycle it no longer counts.
 
 An AR is accepted (``req_arready`` high) in cycle ``a`` when all of the
 following hold in that cycle:
@@ -828,14 +915,15 @@ its controller port as follows.
   with its strobes, and ``mem_wlast`` on the last beat of a flit whose
   ``last`` bit is set. Its entry is freed in the cycle of its last beat's
   handshake, and the next flit's first beat follows in the next cycle.
-* ``mem_rready`` is high while the connection's R source queue has a free
-  entry. R beats are packed four to a flit, and a flit closes at its fourth
-  beat, at RLAST, or before a beat whose RID differs from the open flit's,
-  so the beats of one flit always share one RID. The R source queue holds 2
-  flits and the open flit is packed in place in its entry. A controller
-  port returns whole bursts in AR order, so the RID rule only matters for a
-  slave that interleaves read data. Such a beat waits with ``mem_rready``
-  low while the queue holds one closed flit and the open one.
+* R beats are packed four to a flit, and a flit closes at its fourth beat,
+  at RLAST, or before a beat whose RID differs from the open flit's, so the
+  beats of one flit always share one RID. The R source queue holds 2 flits
+  and the open flit is packed in place in its entry. ``mem_rready`` is low
+  while the queue holds two closed flits, and while it holds one closed
+  flit and the open one and the presented ``mem_rid`` differs from the open
+  flit's. Otherwise it is high. A controller port returns whole bursts in
+  AR order, so the RID condition only matters for a slave that interleaves
+  read data.
 * ``mem_bready`` is high while the connection's B source queue has a free
   entry.
 
@@ -896,7 +984,9 @@ also has one W packer, and a memory NI one R packer per connection.
 
 * A head is *eligible* in cycle ``t`` when its sub-queue holds it in ``t``
   and the sub-channel's credit counter is above zero in ``t``.
-* Sending a flit takes one credit.
+* A head chosen in cycle ``t`` leaves its source queue and takes one credit
+  at the end of ``t``, so a request or beat presented to a full queue in
+  cycle ``t`` still waits.
 * A buffer entry is freed in the cycle of its last AXI handshake (see Memory
   side and Response return). The credit is *owed* from the next cycle.
 * Every flit of a connection, payload or credit only, carries in
@@ -907,18 +997,20 @@ also has one W packer, and a memory NI one R packer per connection.
 * In a slot of a connection without an eligible head, the NI sends a
   credit-only flit if it owes credits to that connection, and nothing
   otherwise.
-* Among the eligible heads of the slot's connection the NI picks in
-  round-robin order over the sub-channels (AR, AW, W or R, B, starting with
-  AR or R after reset). The order moves past the winner.
+* Each connection keeps its own round-robin order over its sub-channels
+  (AR, AW, W or R, B, starting with AR or R after reset). In a slot of the
+  connection the NI picks the first eligible head in that order, and the
+  order moves past the winner.
 
 Under the reset schedule, a connection whose consumer is always ready never
 waits for a credit, as long as its NI serves no other connection at that
 moment. The consumer is the controller port for AR, AW and W and the
 master's R and B port for R and B. ``scripts/noc_schedule.py`` checks this
-rule for every flow and sub-channel, and at most 3 credits are needed. A
-master that reads from several channels at once can receive more R data
-than its port returns, so its flits then wait for credits. The end-to-end
-bound covers that wait.
+rule for every flow and sub-channel, and at most 3 credits are needed. The
+reset schedule of the 2 by 2 mesh needs up to 4, all that a sub-channel
+has. A master that reads from several channels at once can receive more R
+data than its port returns, so its flits then wait for credits. The
+end-to-end bound covers that wait.
 
 Flow bound and monitor
 ----------------------
@@ -1173,8 +1265,7 @@ The AR exception lasts from the handshake of the AW to the handshake of the
 last W beat of its burst at the requestor port, even while the last W flit
 still waits in its source queue. An AR accepted under it counts toward the
 outstanding limit and the same-ID rule like any other, and the drain waits
-for its data. A read stops being outstanding in the cycle its last R beat
-is handed to the master, and a write in the cycle its B is handed over.
+for its data.
 
 ``STATUS.IDLE`` is set when nothing is outstanding at any port, every
 source queue, packer and buffer is empty, every credit counter is back at 4
@@ -1197,7 +1288,8 @@ already reads 1 leaves the run state alone, so you can change the other
 
 An accepted start in core cycle ``W`` clears ``CHECK_INFO`` and starts the
 schedule checker. ``STATUS.CHECK_BUSY`` is set in cycles ``W + 1`` to
-``E = W + 12 P + 2`` (``12 P + 2`` cycles for period ``P``).
+``E = W + N P + 2``, so the walk takes ``N P + 2`` cycles for period ``P``
+and a mesh of ``N`` nodes (12 in the 4 by 3 mesh).
 
 * If the schedule passes, ``CTRL.RUN`` and ``STATUS.RUNNING`` read 1 from
   ``E + 1``. The start reaches every NI through two register stages, and
@@ -1215,9 +1307,9 @@ Schedule checker
 ~~~~~~~~~~~~~~~~
 
 The checker walks the tables in slot-major order: for slot 0 to ``P - 1``,
-and inside each slot for node 0 to 11, one (slot, node) pair per cycle. For
-a valid entry naming a peer that exists, it marks every router output the
-flit holds, output of router ``k`` of its path in cycle
+and inside each slot for node 0 to ``N - 1``, one (slot, node) pair per
+cycle. For a valid entry naming a peer that exists, it marks every router
+output the flit holds, output of router ``k`` of its path in cycle
 ``(s + k + 1) mod P``. The first mark of an output that is already marked
 is a collision, reported with ``KIND`` 1, the slot and connection of the
 entry being walked, and the router node and output port of the mark. After
@@ -1398,7 +1490,8 @@ the lowest output port.
 
 The reset value of ``BOUND[f]`` is the bound of flow ``f`` in the
 connection table (request bound for ``f`` = ``c``, response bound for
-``f = 32 + c``). The reset values of the tables are:
+``f = 32 + c``, or ``4 + c`` in the 2 by 2 mesh). The reset values of the
+tables are:
 
 .. list-table:: TABLE reset values
    :header-rows: 1
@@ -1468,6 +1561,35 @@ connection table (request bound for ``f`` = ``c``, response bound for
      - 0x000A8B09
      - 0xA80B9000
      - 0xB0900000
+
+.. list-table:: TABLE reset values of the 2 by 2 mesh
+   :header-rows: 1
+
+   * - Node
+     - ``w`` = 0
+     - ``w`` = 1
+     - ``w`` = 2
+     - ``w`` = 3
+   * - 0
+     - 0x00080900
+     - 0x00000000
+     - 0x00000000
+     - 0x00000000
+   * - 1
+     - 0x00000809
+     - 0x00000000
+     - 0x00000000
+     - 0x00000000
+   * - 2
+     - 0x00000890
+     - 0x00000000
+     - 0x00000000
+     - 0x00000000
+   * - 3
+     - 0x00080009
+     - 0x00000000
+     - 0x00000000
+     - 0x00000000
 
 Interrupt
 ~~~~~~~~~
