@@ -79,8 +79,8 @@ module bfy_noc_ni_req_sva
   logic b_hs;
   logic ar_hs;
   logic r_hs;
-  logic [NOC_CH_W-1:0] ar_chan;
-  logic [NOC_CH_W-1:0] aw_chan;
+  logic [CONN_W-1:0] ar_chan;
+  logic [CONN_W-1:0] aw_chan;
 
   // reference state, kept from the AXI handshakes alone
   logic [COUNT_W-1:0] rd_count_q;
@@ -88,9 +88,9 @@ module bfy_noc_ni_req_sva
   logic [COUNT_W-1:0] w_open_q;
   logic [COUNT_W-1:0] b_due_q;
   logic [NUM_ID-1:0][COUNT_W-1:0] rd_id_count_q;
-  logic [NUM_ID-1:0][NOC_CH_W-1:0] rd_id_chan_q;
+  logic [NUM_ID-1:0][CONN_W-1:0] rd_id_chan_q;
   logic [NUM_ID-1:0][COUNT_W-1:0] wr_id_count_q;
-  logic [NUM_ID-1:0][NOC_CH_W-1:0] wr_id_chan_q;
+  logic [NUM_ID-1:0][CONN_W-1:0] wr_id_chan_q;
   logic [NUM_ID-1:0][LEN_DEPTH-1:0][NOC_LEN_W-1:0] rd_len_q;
   logic [NUM_ID-1:0][LEN_PTR_W-1:0] rd_len_head_q;
   logic [NUM_ID-1:0][LEN_PTR_W-1:0] rd_len_tail_q;
@@ -103,9 +103,10 @@ module bfy_noc_ni_req_sva
   assign ar_hs = req_ni_arvalid && ni_req_arready;
   assign r_hs = ni_req_rvalid && req_ni_rready;
 
-  // channel of the presented address, by shift
-  assign ar_chan = NOC_CH_W'(req_ni_araddr >> regs_ni_chan_pos);
-  assign aw_chan = NOC_CH_W'(req_ni_awaddr >> regs_ni_chan_pos);
+  // Keep only the low CONN_W bits of the channel field, as the NI does. A mesh
+  // of two columns takes channel numbers 2 and 3 to channels 0 and 1.
+  assign ar_chan = CONN_W'(req_ni_araddr >> regs_ni_chan_pos);
+  assign aw_chan = CONN_W'(req_ni_awaddr >> regs_ni_chan_pos);
 
   assign r_last_due = rd_beat_q[ni_req_rid] == rd_len_q[ni_req_rid][rd_len_head_q[ni_req_rid]];
 
@@ -213,11 +214,11 @@ module bfy_noc_ni_req_sva
   // decoded channel of an accepted request
   a_ar_chan :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      ar_take |-> ar_hs && (ar_take_chan == ar_chan[CONN_W-1:0]));
+      ar_take |-> ar_hs && (ar_take_chan == ar_chan));
 
   a_aw_chan :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      aw_take |-> aw_hs && (aw_take_chan == aw_chan[CONN_W-1:0]));
+      aw_take |-> aw_hs && (aw_take_chan == aw_chan));
 
   // W only for an accepted AW, B only after its W
   a_w_after_aw :
