@@ -376,7 +376,7 @@ module bfy_noc_regs
 
   assign ctrl_write = write_ok && (region == REGION_CTRL);
   assign run_write  = ctrl_write && bridge_regs_req_wdata[CTRL_RUN] && !run_q;
-  assign stop_write = ctrl_write && !bridge_regs_req_wdata[CTRL_RUN];
+  assign stop_write = ctrl_write && !bridge_regs_req_wdata[CTRL_RUN] && !start_wanted_q;
   assign mon_clear  = ctrl_write && bridge_regs_req_wdata[CTRL_MON_CLEAR];
   assign err_write  = write_ok && (region == REGION_ERR);
 
@@ -483,9 +483,9 @@ module bfy_noc_regs
   end
 
   // Start the checker in the cycle of the accepted write, so that it is busy
-  // from the next cycle. A pass sets RUN and sends the start pulse. A RUN=0
-  // written during the walk cancels the start, and the walk still reports a
-  // refusal.
+  // from the next cycle. A pass sets RUN and sends the start pulse. A RUN 0
+  // write during the walk, its last cycle included, changes only the other
+  // fields and leaves the start wanted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q          <= 1'b1;

@@ -123,6 +123,15 @@ module bfy_noc_regs_sva
       check_regs_done && check_regs_pass && start_wanted_q
   ));
 
+  // start kept through the walk
+  a_start_kept_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_wanted_q && !check_regs_done |=> start_wanted_q);
+
+  a_run_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_regs_done && check_regs_pass && start_wanted_q |=> regs_noc_run && regs_noc_start);
+
   a_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_noc_start |=> !regs_noc_start);
 
