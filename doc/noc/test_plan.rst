@@ -48,7 +48,8 @@ Checkers
    * - Start timing
      - The slot counters restart inside the window that ``T0 = W + 12 P + 6``
        allows for the ``CTRL`` write, and follow a new ``PERIOD`` from the
-       write on
+       write on. The walk takes one cycle per slot and node, so the 2 by 2
+       mesh restarts at ``T0 = W + 4 P + 6``
      - Every start of the NoC
    * - Bound calculator (``dv/noc/model/bound_calc.py``)
      - Checks a schedule in the checker's walk order and predicts
@@ -63,8 +64,10 @@ Checkers
        the bytes that requestor wrote, or with the model's background.
      - Every top-level test
    * - SVA checker modules (``rtl/noc/sva``, ``rtl/sva``)
-     - Invariants inside the units
-     - Every build (``--assert``)
+     - Invariants inside the units. The testbench holds them off until the
+       environment has run both clocks with the resets asserted, and a
+       failing assertion stops the simulation
+     - Every build (``--assert``) and every test
 
 At the end of a test, ``final_checks`` waits until the model is idle and
 fails on any model or link checker report, any flit over its flow bound,
@@ -81,9 +84,11 @@ their first clock edge. Random start values are therefore not used.
 Schedules
 ---------
 
-Three schedules are used. The two that are not the reset schedule are
-written by ``dv/noc/env/schedules.py`` into ``dv/noc/tests/cases``
-(generated files, committed with the script).
+Three schedules are used at the 4 by 3 mesh. The two that are not the reset
+schedule are written by ``dv/noc/env/schedules.py`` into
+``dv/noc/tests/cases`` (generated files, committed with the script). The
+tests at the 2 by 2 mesh use its reset schedule and ``even_2x2``, which
+``dv/noc/env/schedules.py`` finds at run time.
 
 .. list-table::
    :header-rows: 1
@@ -104,6 +109,14 @@ written by ``dv/noc/env/schedules.py`` into ``dv/noc/tests/cases``
      - One slot per flow. Eight response flows share every memory node's
        table, so no shorter period exists, and the SMT solver
        ``yices-smt2`` found a contention-free assignment at 8
+   * - reset, 2 by 2 mesh
+     - 5
+     - The ``TABLE`` reset values of the specification for that mesh, one
+       slot per flow
+   * - ``even_2x2``
+     - 32
+     - Three slots per flow at the 2 by 2 mesh, found by the backtracking
+       search of ``dv/noc/model/schedule_search.py``
 
 Running
 -------
@@ -120,6 +133,15 @@ runners of their own (``dv/noc/run_system_tests.py`` and
 listed in the project's known-issues list ``dv/known_issues.txt`` under
 the runner name ``noc_top`` is reported as a known issue and does not fail
 the run. The closing line is ``N passed, N failed, N known issues``.
+
+The modules named in ``MESH_MODULES`` of the runner run on a second build
+of the same wrapper at another mesh, placed in a model folder of its own.
+``test_mesh2x2`` runs on a build at ``NX_P = NY_P = 2`` in
+``build/noc_tests/model_2x2``. The environment takes the mesh from the widths
+of the wrapper's port arrays and the reset schedule of that mesh (period 5,
+one slot per flow) from the specification. The model decodes the channel
+from ``addr[pos]`` there, and the environment leaves out ``VIOL_BITS1``,
+which addresses no register at that size.
 
 ``--reuse-build`` runs on the executable already in the build folder, and
 ``--testcase`` selects tests by a regular expression. The runner prints the
@@ -230,6 +252,19 @@ Test list
        is in reset, are presented from the first core cycle ``R0`` and must
        be accepted in ``R0``, then complete with their data checked
      - AR and AW handshakes in ``R0``
+   * - ``test_control.test_run0_write_during_walk``
+     - The NoC is stopped (``STATUS`` reads 0x2), started with ``RUN`` 1,
+       requestor 0 presents an AR, and a ``CTRL`` write of 0x502 (``RUN``
+       0, ``MON_EN``, ``IE_CHECK``, ``IE_VIOL``) lands inside the checker
+       walk. ``CTRL`` and ``STATUS`` are read until the NoC runs. Reads
+       inside the walk must return ``CTRL`` 0x502 with ``CHECK_BUSY`` set,
+       and reads from ``E + 1`` on ``CTRL`` 0x503 with ``RUNNING`` set and
+       ``CHECK_BUSY`` clear. The AR must wait with ``req_arready`` low and
+       be accepted in ``T0 = E + 4``, with every slot counter at 0 and
+       ``T0`` inside the window of the start write. It completes with its
+       data checked. A ``RUN`` 0 write after the walk then stops the NoC,
+       an AW waits while stopped, and a restart completes it
+     - ``CTRL`` write with ``RUN`` 0 during the walk
    * - ``test_control.test_apb_reset_mid_traffic``
      - APB reset alone while traffic runs on. A read of ``ID`` whose setup
        phase is the first ``pclk`` cycle with ``presetn`` high must see
@@ -258,6 +293,33 @@ Test list
      - A connection without slots is refused with ``CHECK_NO_REQUEST`` and
        its connection
      - ``CHECK_INFO.KIND`` 2
+
+The following tests run at the 2 by 2 mesh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``test_mesh2x2.test_run0_write_during_walk``
+     - The sequence of ``test_control.test_run0_write_during_walk`` with
+       the walk of ``4 P + 2`` cycles of this mesh. The test first loads
+       ``even_2x2``, because the reset walk of 22 cycles is shorter than the
+       window of one APB write, so no write could be placed inside it with
+       certainty
+     - ``CTRL`` write with ``RUN`` 0 during the walk
+   * - ``test_mesh2x2.test_same_id_decoded_channel`` with
+       ``direction=write`` and ``read``
+     - Requestor 0 issues two bursts of one ID, the second while the first
+       is outstanding, with the channel fields (3, 1), (1, 3), (2, 0) and
+       (3, 0) on the reset schedule at ``CHAN_POS`` 12, the first pair at
+       0x3040 and 0x1080. The first three pairs share a decoded channel, so
+       the second burst must be accepted in the cycle it is presented. In
+       the last pair it must wait until the first burst's response has been
+       handed over. Every response is OKAY and the data is checked
+     - Same-ID rule on the decoded channel
 
 ``test_system`` (one Butterfly-DMC behind memory node 0) and the smoke test
 ``test_noc_smoke`` (run by ``dv/noc/run_noc_smoke.py``) have their own
@@ -458,6 +520,9 @@ them.
   level, because a checked schedule never causes a collision and the tables
   cannot be written while the NoC runs.
 * ``CHAN_POS`` values other than 12 are not exercised at the top level.
+* At the 2 by 2 mesh only the tests of ``test_mesh2x2`` run. The reset
+  values of its ``TABLE`` and ``BOUND`` registers are not read back, and
+  its unused register words are not checked for PSLVERR.
 * The system test checks the composed bound of reads only. Its write bound
   is not exercised, and the reference model and the link checker are not
   attached to the system testbench, which has one controller in place of

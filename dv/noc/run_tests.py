@@ -44,6 +44,14 @@ LONG_MODULES = {}
 # Modules with runners of their own
 OWN_RUNNER_MODULES = {"test_noc_smoke": "dv/noc/run_noc_smoke.py", "test_system": "dv/noc/run_system_tests.py"}
 
+# Modules run on a build at another mesh (NX_P, NY_P), each mesh built into a model folder of its own
+MESH_MODULES = {"test_mesh2x2": (2, 2)}
+
+
+def model_dir_of(module):
+    mesh = MESH_MODULES.get(module)
+    return MODEL_DIR if mesh is None else f"{MODEL_DIR}_{mesh[0]}x{mesh[1]}"
+
 
 def read_file_list(path, seen=None, base=ROOT):
     """Sources and include folders of a Verilator-style .f file list, relative to base (the repository root)."""
@@ -126,8 +134,8 @@ def write_public_rules(build_dir):
     return path
 
 
-def build(build_dir, sources, includes, toplevel):
-    """Verilator and C++ build; returns (Verilator seconds, C++ seconds)"""
+def build(build_dir, sources, includes, toplevel, mesh=None):
+    """Verilator and C++ build, at the reset mesh or at mesh (NX_P, NY_P); returns (Verilator seconds, C++ seconds)"""
     import cocotb_tools.runner as cocotb_runner
 
     # Keep the C++ build to two jobs, as the other builds on this machine share it.
@@ -140,7 +148,9 @@ def build(build_dir, sources, includes, toplevel):
     # Pass the levels through MAKEFLAGS, because the runner starts make without variables of its own
     make_vars = " ".join(f"{name}={value}" for name, value in MAKE_OPT.items())
     os.environ["MAKEFLAGS"] = " ".join(filter(None, [MAKEFLAGS, make_vars]))
-    print(f"building {toplevel} from {len(sources)} files in {os.path.relpath(build_dir, ROOT)}, "
+    parameters = {} if mesh is None else {"NX_P": mesh[0], "NY_P": mesh[1]}
+    size = "" if mesh is None else f" at NX_P={mesh[0]} NY_P={mesh[1]}"
+    print(f"building {toplevel}{size} from {len(sources)} files in {os.path.relpath(build_dir, ROOT)}, "
           f"{jobs} jobs, {make_vars}", flush=True)
     start = time.time()
     cpu_start = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -149,6 +159,7 @@ def build(build_dir, sources, includes, toplevel):
         includes=includes,
         hdl_toplevel=toplevel,
         build_dir=build_dir,
+        parameters=parameters,
         build_args=visibility + [
             "--assert",
             "-Wno-fatal",
@@ -336,7 +347,7 @@ def simulate(module, build_dir, toplevel, testcase, test_dir):
 
     # Keep X and Z values an error wherever the environment reads a signal
     os.environ.pop("COCOTB_RESOLVE_X", None)
-    build_dir = os.path.join(build_dir, MODEL_DIR)
+    build_dir = os.path.join(build_dir, model_dir_of(module))
     runner = get_runner("verilator")
     runner.test(
         test_module=module,
@@ -473,15 +484,22 @@ def main():
         else:
             print(f"checker list {os.path.relpath(args.sva_list, ROOT)} not present, design assertions only", flush=True)
         testbench = os.path.join(NOC_DIR, "tb", "bfy_noc_tb.sv")
-        model_dir = os.path.join(build_dir, MODEL_DIR)
-        try:
-            if args.reuse_build and os.path.exists(os.path.join(model_dir, args.toplevel)):
-                print(f"not built: reusing {os.path.relpath(os.path.join(model_dir, args.toplevel), ROOT)}", flush=True)
-            else:
-                build(model_dir, sources + [testbench], includes, args.toplevel)
-        except Exception as error:  # noqa: BLE001
-            outcomes.append(("build", "fail", f"Verilator build failed: {error}"))
-            modules = []
+
+        # Build each mesh that a selected module needs
+        for folder in sorted({model_dir_of(module) for module in modules}):
+            mesh = next((MESH_MODULES[module] for module in modules
+                         if module in MESH_MODULES and model_dir_of(module) == folder), None)
+            model_dir = os.path.join(build_dir, folder)
+            try:
+                if args.reuse_build and os.path.exists(os.path.join(model_dir, args.toplevel)):
+                    print(f"not built: reusing {os.path.relpath(os.path.join(model_dir, args.toplevel), ROOT)}",
+                          flush=True)
+                else:
+                    build(model_dir, sources + [testbench], includes, args.toplevel, mesh)
+            except Exception as error:  # noqa: BLE001
+                name = "build" if mesh is None else f"build_{mesh[0]}x{mesh[1]}"
+                outcomes.append((name, "fail", f"Verilator build failed: {error}"))
+                modules = [module for module in modules if model_dir_of(module) != folder]
 
     # Split the modules into jobs, the longest of the last run first
     jobs = [(module, label, test_filter) for module in modules for label, test_filter in module_jobs(module, args.testcase)]

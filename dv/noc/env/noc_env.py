@@ -56,6 +56,14 @@ def viol_cnt_offset(flow):
     return 0x400 + 4 * flow
 
 
+def mesh_of(dut):
+    """Mesh of the build, from the widths of the top's requestor and master port arrays"""
+    num_req = len(dut.req_arvalid)
+    num_conn = len(dut.mem_arvalid)
+    nx = num_conn // num_req
+    return Mesh(nx, num_req // nx + 1)
+
+
 def scope_of(parent, name, index):
     # Verilator names a generate scope "g_req[3]" under its parent, and cocotb 2 finds it by that string only
     return parent[f"{name}[{index}]"]
@@ -97,16 +105,19 @@ class ApbRequester:
     the edge keeps the APB rules exact.
     """
 
-    def __init__(self, dut, timeout=4000):
+    def __init__(self, dut, timeout=4000, cycle_of=None):
         self.dut = dut
         self.timeout = timeout
         self.lock = Lock()
+        self.cycle_of = cycle_of or (lambda: 0)
+        self.window = None
 
     async def transfer(self, offset, value=0, write=False, expect_error=False):
         dut = self.dut
         async with self.lock:
             # Setup phase, then access phase until PREADY
             await FallingEdge(dut.pclk)
+            before = self.cycle_of()
             dut.apb_paddr.value = offset
             dut.apb_pwrite.value = int(write)
             dut.apb_pwdata.value = value if write else 0
@@ -130,6 +141,9 @@ class ApbRequester:
             dut.apb_psel.value = 0
             dut.apb_penable.value = 0
             dut.apb_pwrite.value = 0
+
+            # Keep the core cycles that can hold the transfer's core cycle, one cycle wide at each end
+            self.window = (before + 1, self.cycle_of() + 1)
         if error != int(expect_error):
             raise AssertionError(f"APB {'write' if write else 'read'} of 0x{offset:x}: PSLVERR {error}, expected "
                                  f"{int(expect_error)}")
@@ -151,7 +165,7 @@ class NocEnv:
     def __init__(self, dut, schedule, seed=1, max_cycles=60_000, read_latency=2, write_latency=2, chan_pos=12):
         self.dut = dut
         self.top = dut.u_top
-        self.mesh = Mesh()
+        self.mesh = mesh_of(dut)
         self.schedule = schedule
         self.seed = seed
         self.rng = random.Random(seed)
@@ -177,6 +191,7 @@ class NocEnv:
         self.cycle_listeners = []
         self.reset_checks = 0
         self.ready_during_reset = []
+        self.walk_end = None
 
     # signal access
 
@@ -238,8 +253,8 @@ class NocEnv:
         await self.power_on()
         Clock(dut.pclk, PCLK_PERIOD_PS, unit="ps").start(start_high=False)
         self._handles()
-        self.mem = MemoryModel(dut, seed=self.seed, read_latency=self.read_latency,
-                               write_latency=self.write_latency)
+        self.mem = MemoryModel(dut, num_req=self.mesh.num_req, num_ch=self.mesh.num_ch, seed=self.seed,
+                               read_latency=self.read_latency, write_latency=self.write_latency)
         self.mem.reset()
         self.axi = []
         for req in range(self.mesh.num_req):
@@ -251,10 +266,14 @@ class NocEnv:
                             master.read_if.ar_channel, master.read_if.r_channel):
                 channel.log.setLevel(logging.WARNING)
             self.axi.append(master)
-        self.apb = ApbRequester(dut)
+        self.apb = ApbRequester(dut, cycle_of=lambda: self.cycle)
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._drive())
         await ClockCycles(dut.clk, 6)
+
+        # Turn the checker modules on once both clocks have run with the resets asserted
+        await ClockCycles(dut.pclk, 2)
+        dut.assertions_on.value = 1
         await self.release_core()
         dut.presetn.value = 1
         await ClockCycles(dut.pclk, 6)
@@ -311,6 +330,7 @@ class NocEnv:
         """Core reset of the given length; during runs while rst_n is low, after the masters have flushed"""
         self.log.info("core reset asserted at cycle %d", self.cycle)
         self.in_reset = True
+        self.walk_end = None
         self.dut.rst_n.value = 0
         self.schedule = self.model.schedule = self.reset_schedule
         self.links.schedule = self.reset_schedule
@@ -468,8 +488,29 @@ class NocEnv:
         if value & CTRL_MON_CLEAR and not expect_error:
             model.clear_monitor()
         model.mon_en = bool(value & CTRL_MON_EN) if not expect_error else model.mon_en
-        if not running and not expect_error:
+        if not running and not expect_error and not self.inside_walk(value):
             model.stop()
+
+    def inside_walk(self, value):
+        """True for a CTRL write with RUN 0 that lands inside the checker walk of a start, which leaves the start
+        alone; such a write that may land on either side of the walk's end fails the test"""
+        if self.walk_end is None:
+            return False
+        first, last = self.apb.window
+        earliest, latest = self.walk_end
+        if last <= earliest:
+            self.log.info("CTRL write 0x%x in cycles %d to %d, inside the walk ending in %d to %d", value, first,
+                          last, earliest, latest)
+            return True
+        if first <= latest:
+            raise AssertionError(f"CTRL write 0x{value:x} in cycles {first} to {last} may land inside or after the "
+                                 f"walk ending in cycles {earliest} to {latest}")
+        self.walk_end = None
+        return False
+
+    def walk_cycles(self, period):
+        """E - W of a start: the checker takes one cycle per slot and node, then two more"""
+        return self.mesh.num_node * period + 2
 
     async def stop(self):
         await self.write_ctrl(CTRL_MON_EN)
@@ -507,37 +548,58 @@ class NocEnv:
 
     async def run(self, expect_pass=True):
         """RUN=1 while stopped and idle; on a pass the model and checker take the new schedule"""
+        await self.write_start(expect_pass)
+        return await self.finish_start(expect_pass)
+
+    async def write_start(self, expect_pass=True):
+        """CTRL write of RUN=1 in core cycle W; notes the window of the walk's end E and of T0 = E + 4"""
         schedule, chan_pos = getattr(self, "pending", (self.schedule, None))
         if expect_pass:
             self.links.allow_restart(schedule)
 
-        # The counters restart at T0 = W + 12 P + 6, with W inside the CTRL write
-        walk = 12 * schedule.period + 6
+        # The counters restart at T0 = W + walk, with W inside the CTRL write
+        walk = self.walk_cycles(schedule.period) + 4
         self.start_schedule = (schedule, chan_pos)
         self.start_lower = self.cycle + walk if expect_pass else float("inf")
         self.restart_cycle = None
         await self.write_ctrl(CTRL_RUN | CTRL_MON_EN)
-        upper = self.cycle + walk + 1
+        self.start_write_cycles = self.apb.window
+        first, last = self.start_write_cycles
+        self.walk_end = (first + walk - 4, last + walk - 4)
+        self.start_upper = last + walk
+        return self.start_write_cycles
+
+    async def finish_start(self, expect_pass=True):
+        """Waits for the walk's end and, on a pass, for the start"""
+        schedule, chan_pos = self.start_schedule
+        upper = self.start_upper
         status = await self.wait_status(STATUS_CHECK_BUSY, 0)
         if expect_pass:
             await self.wait_status(STATUS_RUNNING, STATUS_RUNNING)
             await self.wait_for(lambda: self.cycle > upper + 1, upper + 2 - self.cycle + 8, "end of the start window")
-            self.schedule = schedule
-            self.model.schedule = schedule
-            if chan_pos is not None:
-                self.model.chan_pos = chan_pos
-            self.model.running = True
-            self.model.run_known = True
+            self.take_schedule()
             self.log.info("start of schedule %s written in cycles %d to %d, slot counters restarted in cycle %s",
-                          schedule.name, self.start_lower - walk, upper - walk - 1, self.restart_cycle)
+                          schedule.name, *self.start_write_cycles, self.restart_cycle)
             if self.restart_cycle is None or self.restart_cycle > upper:
                 self.model.error(self.cycle, f"slot counters restarted in cycle {self.restart_cycle}, expected in "
-                                             f"{self.start_lower} to {upper} (T0 = W + {walk})")
+                                             f"{self.start_lower} to {upper} (T0 = W + "
+                                             f"{self.walk_cycles(schedule.period) + 4})")
         else:
             self.model.stop()
             self.links.restart_allowed = False
         self.start_window = False
+        self.walk_end = None
         return status
+
+    def take_schedule(self):
+        """The model and checker follow the started schedule, running"""
+        schedule, chan_pos = self.start_schedule
+        self.schedule = schedule
+        self.model.schedule = schedule
+        if chan_pos is not None:
+            self.model.chan_pos = chan_pos
+        self.model.running = True
+        self.model.run_known = True
 
     # end of test
 
@@ -548,7 +610,11 @@ class NocEnv:
     async def monitor_registers(self):
         maxlat = [await self.read_reg(maxlat_offset(flow)) for flow in range(self.mesh.num_flow)]
         viol = [await self.read_reg(viol_cnt_offset(flow)) for flow in range(self.mesh.num_flow)]
-        bits = await self.read_reg(REG["VIOL_BITS0"]) | (await self.read_reg(REG["VIOL_BITS1"]) << 32)
+        bits = await self.read_reg(REG["VIOL_BITS0"])
+
+        # Read the second word only where flows 32 to 63 exist, because a smaller mesh refuses it with PSLVERR
+        if self.mesh.num_flow > 32:
+            bits |= await self.read_reg(REG["VIOL_BITS1"]) << 32
         return maxlat, viol, bits
 
     def latency_table(self):

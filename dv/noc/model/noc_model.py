@@ -457,7 +457,8 @@ class NocModel:
         return self.mesh.mem_node(conn)
 
     def channel(self, addr):
-        return (addr >> self.chan_pos) & 0x3
+        # The 2 by 2 mesh ignores the upper bit of the field, so every address still reaches a channel
+        return (addr >> self.chan_pos) & (self.mesh.num_ch - 1)
 
     def ctrl_addr(self, addr):
         pos = self.chan_pos

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiBurstType
 
 from noc.env import schedules
-from noc.env.noc_env import NocEnv
+from noc.env.noc_env import (CTRL_IE_CHECK, CTRL_IE_VIOL, CTRL_MON_EN, CTRL_RUN, ERR_CHECK, REG, STATUS_CHECK_BUSY,
+                             STATUS_IDLE, STATUS_RUNNING, NocEnv, mesh_of)
 from noc.model.mesh import Mesh
 
 SEED = 20260101
@@ -24,7 +25,7 @@ def address(req, ch, offset, chan_pos=12):
 
 
 async def setup(dut, schedule_name="reset", seed=SEED, max_cycles=60_000, **kwargs):
-    env = NocEnv(dut, schedules.reset_schedule(), seed=seed, max_cycles=max_cycles, **kwargs)
+    env = NocEnv(dut, schedules.reset_schedule(mesh_of(dut)), seed=seed, max_cycles=max_cycles, **kwargs)
     await env.start()
     if schedule_name != "reset":
         schedule = schedules.case(schedule_name)
@@ -46,21 +47,25 @@ class Shadow:
         self.bytes = {}
         self.checked = 0
 
+    def place(self, byte):
+        # Key by the decoded channel and controller address, because two addresses share a byte where the mesh
+        # has fewer channels than the field names
+        model = self.env.model
+        return model.channel(byte), model.ctrl_addr(byte)
+
     def wrote(self, addr, data):
         for index, value in enumerate(data):
-            self.bytes[addr + index] = value
+            self.bytes[self.place(addr + index)] = value
 
     def expect(self, addr, length):
         env = self.env
-        model = env.model
         out = bytearray()
         for index in range(length):
-            byte = addr + index
-            if byte in self.bytes:
-                out.append(self.bytes[byte])
+            place = self.place(addr + index)
+            if place in self.bytes:
+                out.append(self.bytes[place])
                 continue
-            ch = model.channel(byte)
-            ctrl = model.ctrl_addr(byte)
+            ch, ctrl = place
             word, _ = env.mem.read_word(ch, ctrl)
             out.append((word >> (8 * (ctrl % 16))) & 0xFF)
         return bytes(out)
@@ -153,3 +158,123 @@ def burst_type(name):
 
 async def settle(env, cycles=100):
     await ClockCycles(env.dut.clk, cycles)
+
+
+async def run0_write_during_walk(env, ch, offset=0x40):
+    """Start with an AR of requestor 0 waiting and a CTRL write of RUN 0 inside the walk, which must not cancel it"""
+    master = env.axi[0]
+    shadow = Shadow(env)
+    addr = address(0, ch, offset)
+    fields = CTRL_IE_VIOL | CTRL_IE_CHECK | CTRL_MON_EN
+
+    # Stop and wait for idle
+    await env.stop()
+    await env.wait_status(STATUS_IDLE, STATUS_IDLE)
+    status = await env.read_reg(REG["STATUS"])
+    assert status == STATUS_IDLE, f"STATUS 0x{status:x} after the stop, expected 0x{STATUS_IDLE:x} (stopped and idle)"
+
+    # Note requestor 0's AR valid and ready and the slot counters
+    seen = {}
+
+    def watch(cycle, obs):
+        if "handshake" in seen or not obs.req_valid["ar"] & 1:
+            return
+        seen.setdefault("valid", cycle)
+        if obs.req_ready["ar"] & 1:
+            seen["handshake"] = cycle
+            seen["slots"] = list(obs.slots)
+
+    env.cycle_listeners.append(watch)
+
+    # Start, present the AR, then write the other fields with RUN 0
+    first, last = await env.write_start()
+    period = env.start_schedule[0].period
+    earliest, latest = env.walk_end
+    env.log.info("start written in cycles %d to %d, period %d, walk of %d cycles ends in cycle %d to %d", first, last,
+                 period, env.walk_cycles(period), earliest, latest)
+    read = cocotb.start_soon(master.read(addr, LINE, arid=2))
+    await env.write_ctrl(fields)
+    second = env.apb.window
+    assert env.walk_end is not None and second[1] <= earliest, (
+        f"CTRL write 0x{fields:x} in cycles {second[0]} to {second[1]} does not land inside the walk ending in "
+        f"{earliest} to {latest}")
+
+    # Read CTRL and STATUS until both show the NoC running, or well past T0
+    reads = []
+    limit = latest + 4 + 200
+    ctrl = status = 0
+    while env.cycle < limit and not (ctrl & CTRL_RUN and status & STATUS_RUNNING):
+        ctrl = await env.read_reg(REG["CTRL"])
+        reads.append(("CTRL", ctrl) + env.apb.window)
+        status = await env.read_reg(REG["STATUS"])
+        reads.append(("STATUS", status) + env.apb.window)
+    err = await env.read_reg(REG["ERR"])
+    assert not err & ERR_CHECK, f"ERR 0x{err:x}: the start was refused"
+    assert ctrl & CTRL_RUN and status & STATUS_RUNNING, (
+        f"RUN never set: CTRL reads 0x{ctrl:x} and STATUS 0x{status:x} in cycle {env.cycle}, {env.cycle - latest} "
+        f"cycles after the walk's latest end, and requestor 0's AR was "
+        f"{'accepted in cycle %d' % seen['handshake'] if 'handshake' in seen else 'never accepted'}")
+
+    # The AR waits with its ready low until the ports open in T0
+    await env.wait_for(lambda: "handshake" in seen, 200, "handshake of requestor 0's AR")
+    t0 = seen["handshake"]
+    env.log.info("AR presented in cycle %d, accepted in cycle %d, slot counters %s there, restart seen in cycle %s",
+                 seen["valid"], t0, seen["slots"], env.restart_cycle)
+    assert earliest + 4 <= t0 <= latest + 4, (
+        f"AR accepted in cycle {t0}, outside T0 = E + 4 = {earliest + 4} to {latest + 4}")
+    assert seen["valid"] < t0, f"AR first presented in cycle {seen['valid']}, not before T0 = {t0}"
+    assert seen["slots"] == [0] * env.mesh.num_node, f"slot counters {seen['slots']} in T0 = {t0}, expected 0"
+    assert env.restart_cycle in (None, t0), f"slot counters restarted in cycle {env.restart_cycle}, T0 = {t0}"
+
+    # RUN and RUNNING read 0 in the walk and 1 from E + 1, the other fields are the second write's
+    walk_end = t0 - 4
+    inside = after = 0
+    for name, value, low, high in reads:
+        if high <= walk_end:
+            inside += 1
+            want = fields if name == "CTRL" else STATUS_CHECK_BUSY
+            mask = 0xFFFFFFFF if name == "CTRL" else STATUS_RUNNING | STATUS_CHECK_BUSY
+        elif low > walk_end:
+            after += 1
+            want = fields | CTRL_RUN if name == "CTRL" else STATUS_RUNNING
+            mask = 0xFFFFFFFF if name == "CTRL" else STATUS_RUNNING | STATUS_CHECK_BUSY
+        else:
+            continue
+        assert value & mask == want, (
+            f"{name} read in cycles {low} to {high} returned 0x{value:x}, expected 0x{want:x} in bits 0x{mask:x} "
+            f"(E = {walk_end})")
+    env.log.info("%d reads inside the walk and %d from E + 1 = %d matched", inside, after, walk_end + 1)
+    assert inside and after, f"{inside} reads inside the walk and {after} after it, the test needs both"
+    env.cycle_listeners.remove(watch)
+    env.take_schedule()
+    env.start_window = False
+    env.walk_end = None
+
+    # The AR completes with its data
+    response = await read
+    assert response.resp == 0, f"RRESP {response.resp} for the AR accepted in T0"
+    shadow.check(addr, response.data, "read accepted in T0")
+    ctrl = await env.read_reg(REG["CTRL"])
+    assert ctrl == fields | CTRL_RUN, f"CTRL 0x{ctrl:x} while running, expected 0x{fields | CTRL_RUN:x}"
+
+    # A RUN 0 write after the walk stops the NoC, and an AW waits
+    await env.write_ctrl(fields)
+    ctrl = await env.read_reg(REG["CTRL"])
+    status = await env.read_reg(REG["STATUS"])
+    assert ctrl == fields, f"CTRL 0x{ctrl:x} after the stop, expected 0x{fields:x}"
+    assert not status & STATUS_RUNNING, f"STATUS 0x{status:x} after the stop, RUNNING still set"
+    data = pattern(random.Random(ch), LINE)
+    write_addr = address(0, ch, offset + 0x400)
+    write = cocotb.start_soon(master.write(write_addr, data, awid=3))
+    await ClockCycles(env.dut.clk, 200)
+    assert not write.done(), "an AW was accepted while stopped"
+    await env.wait_status(STATUS_IDLE, STATUS_IDLE)
+
+    # Restart, and the waiting write completes
+    await env.run()
+    response = await write
+    assert response.resp == 0, f"BRESP {response.resp} after the restart"
+    shadow.wrote(write_addr, data)
+    back = await master.read(write_addr, LINE, arid=3)
+    shadow.check(write_addr, back.data, "write after the restart")
+    await env.final_checks()

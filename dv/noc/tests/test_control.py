@@ -10,7 +10,8 @@ from noc.env.noc_env import ERR_CHECK, REG, STATUS_IDLE, bound_offset
 from noc.model import bound_calc
 from noc.model.mesh import Mesh
 
-from noc_common import LINE, Shadow, address, pattern, print_latencies, run_random, setup, write_read
+from noc_common import (LINE, Shadow, address, pattern, print_latencies, run0_write_during_walk, run_random, setup,
+                        write_read)
 
 MESH = Mesh()
 
@@ -249,3 +250,12 @@ async def test_apb_reset_mid_traffic(dut):
     assert ident == 0x4E4F4301, f"ID 0x{ident:x} after the APB reset"
     await traffic
     await env.final_checks()
+
+
+@cocotb.test()
+async def test_run0_write_during_walk(dut):
+    """A CTRL write with RUN 0 inside the checker walk leaves the start alone: RUN and RUNNING from E + 1, an AR
+    waiting from before accepted in T0 = E + 4, the other fields from the write; a RUN 0 write after the walk still
+    stops (figure: T0 against the window of the start write)"""
+    env = await setup(dut)
+    await run0_write_during_walk(env, ch=1)
