@@ -92,10 +92,10 @@ Results
 The figures below were measured with ``syn/run_flow.sh synth <unit>``, one
 unit at a time (``make synth`` runs the same command for every NoC unit).
 Cells and area are the synthesis figures (``synth_stat.txt``), before
-buffering, clock tree and fill. Slack is in ps. The router, inject, eject,
-checker and register file were measured on the RTL of their first commit,
-which is unchanged since. The two network interfaces were measured again
-after their ready outputs were moved from the reset net to a flop.
+buffering, clock tree and fill. Slack is in ps. The router, inject, eject
+and checker were measured on the RTL of their first commit, which is
+unchanged since, and the two network interfaces and the register file on
+today's RTL.
 
 ======================== ======= ======= ======== ======= ======== =======
 Unit                     Cells   Area    WC setup WC hold BC setup BC hold
@@ -105,7 +105,7 @@ Unit                     Cells   Area    WC setup WC hold BC setup BC hold
 ``bfy_noc_inject``       11,785  1,567   485.2    79.5    803.4    37.0
 ``bfy_noc_eject``        603     44      991.2    79.5    1,042.8  64.4
 ``bfy_noc_check``        14,377  1,879   1,188.2  75.7    1,568.2  37.2
-``bfy_noc_regs``         33,331  4,247   489.1    63.3    805.1    37.1
+``bfy_noc_regs``         33,374  4,247   496.8    54.7    807.1    36.9
 ``bfy_noc_ni_req``       88,631  12,411  452.7    52.0    782.8    37.2
 ``bfy_noc_ni_mem``       172,345 23,821  803.2    79.5    952.4    37.0
 ======================== ======= ======= ======== ======= ======== =======

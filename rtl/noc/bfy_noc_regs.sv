@@ -107,8 +107,8 @@ module bfy_noc_regs
   localparam viol_words_t VIOL_WRITE_MASK = viol_words_t'(VIOL_FLOWS);
   typedef logic [NUM_FLOW_P-1:0][NOC_LAT_W-1:0] flow_bounds_t;
 
-  // Reset schedule of the 2 x 2 mesh that the proofs build, the shortest
-  // period whose tables pass the checker walk and the credit rule at four
+  // Reset schedule of the 2 x 2 mesh that the proofs build, with one slot
+  // per flow. Its tables pass the checker walk and the credit rule at four
   // credits. Found by scripts/noc_schedule.py with the options --nx 2
   // --ny 2 --period 5 --slots 1, and written in the package's layout.
   localparam logic [NOC_PERIOD_W-1:0] PERIOD_RESET_2X2 = 6'd5;
