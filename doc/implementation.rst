@@ -175,9 +175,10 @@ F   Give the generators' refresh busy flags the bank open state from before
     through them to the refresh PREA
 === ==========================================================================
 
-F is today's RTL. It differs from E only in ``bfy_sched`` (its bank timers
-and command generators), so the figures of every other unit on E hold for
-F. The full design's synthesis was not run again on F. E differs from D only in ``bfy_lat_mon``, whose start
+F is today's RTL, the release RTL of the controller, and the full design's
+synthesis and netlist check are on F. F differs from E only in ``bfy_sched``
+(its bank timers and command generators), so the figures of every other unit
+on E hold for F. E differs from D only in ``bfy_lat_mon``, whose start
 FIFO now keeps a small age count per entry and whose violation flag reaches
 the register file a cycle earlier, so the figures of every other unit on D
 hold for E. D differs from C only by one flop in ``bfy_apb_bridge``, which
@@ -192,7 +193,7 @@ Synthesis
 Unit                         RTL Cells   Area    WC setup WC hold BC setup BC hold
                                          (um2)
 ============================ === ======= ======= ======== ======= ======== =======
-``bfy_dmc_top``              E   573,500 79,651  763.5    35.9    1,364.1  30.8
+``bfy_dmc_top``              F   571,877 79,566  806.7    35.9    1,389.2  28.3
 ``bfy_sched`` (8 requestors) F   43,457  5,282   633.7    64.5    1,299.7  35.3
 ``bfy_axi_port``             C   60,488  8,504   443.1    75.4    496.2    35.9
 ``bfy_wdata_path``           C   11,305  1,472   525.8    72.3    822.1    33.1
@@ -215,16 +216,17 @@ to ``regs_port_open`` and ``regs_port_open`` to ``s_axi_arready``). On A,
 before the staging was removed, one port had 58,209 cells (8,301 um2), and
 on B the scheduler had 44,628 cells and +613.4 ps of WC setup slack.
 
-The full design meets 2,727 ps at both corners after synthesis on E. Its
-worst WC setup path runs from the AXI input ``axi6_awsize`` through the
-burst arithmetic of the port's write front end to ``u_wr_front.burst_q``, so
+The full design meets 2,727 ps at both corners after synthesis on F. Its
+worst WC setup path runs from the AXI input ``axi3_arsize`` through the
+burst arithmetic of the port's read front end to ``u_rd_front.burst_q``, so
 it depends on the 30% input budget. Every path that crosses a unit
 feed-through is timed end to end in the full design and therefore has at
-least 763.5 ps of slack at WC. Yosys took 1,866 s of wall time for 1,712 s
-of processor time on a shared machine, with a peak of 2.1 GB. On D the full
-design had 570,667 cells and +851.5 ps of WC setup slack, with its worst
-path from ``axi3_arsize`` into the read front end of its port. The ports
-are the same in D and E, so the worst path moved with the mapping of the
+least 806.7 ps of slack at WC. Yosys took 1,629 s of wall time for 1,652 s
+of processor time, with a peak of 2.0 GB, and ``make synth`` of the full
+design took 1,718 s. On E the full design had 573,500 cells and +763.5 ps of
+WC setup slack, with its worst path from ``axi6_awsize`` into the write
+front end of its port, and on D 570,667 cells and +851.5 ps. The ports are
+the same in D, E and F, so the worst path moves with the mapping of the
 whole netlist, not with a change of the port.
 
 On C, the first timing of ``make synth`` failed with -45,207.0 ps on two
@@ -279,9 +281,7 @@ attempts stopped in pin placement, because the unit has 5,440 ports and the
 die at 40% and then 9% utilization had room for 2,632 and 5,432 of them,
 so its core utilization is now 8%. ``bfy_lat_mon`` on E passes ``make pnr``
 as well, with 2,830 timing repair buffers after routing. On D it passed with
-30,453 cells, 3,800 um2 and +832.9 ps of WC setup slack. A layout of
-``bfy_sched`` on B was stopped in global placement when C changed the
-scheduler.
+30,453 cells, 3,800 um2 and +832.9 ps of WC setup slack.
 
 ``bfy_axi_port`` on D passes ``make pnr``, at 52% utilization with 17,222
 timing repair buffers and a minimum clock period of 2,316.9 ps
@@ -291,45 +291,16 @@ because the scheduler's detailed routing held 16 GB of the machine's 23 GB
 at the time. The detailed routing was then resumed from the global-route
 database alone and took 1 hour 28 minutes with a peak of 21.0 GB.
 
-A layout of ``bfy_sched`` on D is routed with no router DRC violation, but
-it misses the WC setup check by 4.9 ps on two endpoints, so it does not pass
-``make pnr``. Both failing paths start at the input ``regs_sched_init_start``,
-which arrives at its 30% input budget (818.1 ps), passes 12 hold buffers
-(about 330 ps), and then runs through about 25 cells of the rank timer's
-arbitration flags (``u_rank_timer.rank_arb_rd_ok``). The clock tree step found
-3,061 hold endpoints and inserted 6,588 hold buffers, because the capturing
-flops sit about 222 ps down the propagated tree while the minimum input delay
-is 50 ps from the ideal clock. After global routing the same path had +14.2 ps.
-Register to register the unit has about +300 ps, and its minimum clock period
-is 2,731.9 ps (``6_finish.rpt``). Its detailed routing took 2 hours 10 minutes
-with a peak of 17.4 GB on the shared machine, and the first layout on D, run
-beside two other layouts, was ended there by the out-of-memory killer.
+``bfy_sched`` on F passes ``make pnr`` (``syn/run_flow.sh pnr bfy_sched``).
+The router reported 24,326 DRC violations after its first pass and none after
+its last. In the layout on D, the detailed routing took 2 hours 10 minutes
+with a peak of 17.4 GB.
 
-The path does not exist in the full design, where ``regs_sched_init_start``
-leaves a flop of ``bfy_regs`` and has the whole cycle. Inside the unit it is
-also a false path. The pulse clears the open state of every bank timer, which
-reaches the generators' refresh busy flags and gates the refresh PREA that a
-queued refresh places from its tRFC wait, and from there the arbiter's
-placement and the rank timer. In that state a REF has closed every bank, so
-the busy flags are low whatever the pulse does. A flop on the input would
-delay the start of the initialization by one cycle and would open the AXI
-ports for one cycle when software starts a new initialization without a
-drain, so it is not the fix. The fix that keeps every cycle gives the
-generators the bank timers' open state from before the initialization
-clear, and it is the one made on F.
-
-The fix that keeps every cycle is made on F. The generators' refresh busy
-flags now take the bank open state from before the initialization clear
-(``bank_gen_open_cmd_d``). After synthesis on F the worst path from
-``regs_sched_init_start`` has +904.2 ps of WC setup slack and ends at a
-generator's slot register, and the scheduler's unit tests (20), ``make
-formal`` (15 proofs and 4 simulation runs), the top-level suite (130 tests)
-and the five mutant rows of the two changed files pass, the equivalence proof
-of row 25 included. The layout of ``bfy_sched`` on F (``syn/run_flow.sh pnr bfy_sched``, part
-of ``make pnr``) passes: every net is routed, the router reports no DRC
-violation (24,326 after its first pass, none after its last), and the slack
-is +83.4 ps WC setup, +82.4 ps WC hold, +1,044.5 ps BC setup and +36.4 ps BC
-hold. With it every unit passes ``make pnr`` on today's RTL.
+The generators' refresh busy flags take the bank open state from before the
+initialization clear (``bank_gen_open_cmd_d``). No path then runs from the
+input ``regs_sched_init_start`` through the flags to the refresh PREA, and
+after synthesis on F the worst path from that input has +904.2 ps of WC
+setup slack and ends at a generator's slot register.
 
 Feed-throughs
 ~~~~~~~~~~~~~
@@ -374,10 +345,6 @@ target, and it gives no delay.
 Not done
 --------
 
-* ``make pnr`` has not passed. ``bfy_rdata_path``, ``bfy_regs``,
-  ``bfy_apb_bridge``, ``bfy_wdata_path``, ``bfy_axi_port`` and
-  ``bfy_lat_mon`` are routed and pass on today's RTL. ``bfy_sched`` is
-  routed but misses WC setup by 4.9 ps on an input path.
 * The feed-through list is not made for ``bfy_dmc_top``.
 * No DRC deck beyond the router's own check was run, and no LVS.
 
@@ -406,7 +373,7 @@ Check                       Passes when
 Reset from unknown values   ``rst_n`` and ``presetn`` are asserted for 8
                             cycles and released for 200 more, with every
                             other input idle. In each of the 208 cycles the
-                            51 control outputs are known, and all but
+                            53 checked outputs are known, and all but
                             ``apb_pready`` and ``apb_pslverr`` hold their
                             reset values, because no software starts the
                             initialization.
@@ -414,11 +381,11 @@ Top-level test              ``test_smoke.test_bringup_two_ports`` passes on
                             the netlist.
 =========================== ==================================================
 
-The 51 control outputs are the ready and valid outputs of the eight AXI
+The 53 checked outputs are the ready and valid outputs of the eight AXI
 ports, ``apb_pready``, ``apb_pslverr``, ``irq``, ``dfi_cs_n``,
-``dfi_act_n``, ``dfi_cke``, ``dfi_reset_n``, ``dfi_odt``,
-``dfi_wrdata_en``, ``dfi_rddata_en``, ``dfi_init_start`` and
-``dfi_train_start``. ``dfi_act_n`` and the address, bank and bank group of a
+``dfi_cke``, ``dfi_reset_n``, ``dfi_odt``, ``dfi_wrdata_en``,
+``dfi_rddata_en``, ``dfi_init_start``, ``dfi_train_start``, ``dfi_wrdata``
+and ``dfi_wrdata_mask``. ``dfi_act_n`` and the address, bank and bank group of a
 phase must also be known whenever that phase's ``dfi_cs_n`` is low. The
 testbench of this check is generated from the netlist's port list into
 ``build/netlist``.
@@ -480,6 +447,10 @@ come from ``make synth``.
 ======================== ========================= ====================================== =========================
 Netlist                  Check                     Result                                 Run time
 ======================== ========================= ====================================== =========================
+F, 571,877 cells         Reset from unknown values pass, 53 outputs known and at their    61 s compile, 95 s run
+                                                   reset values in 208 cycles, 8 of them
+                                                   in reset
+F                        Top-level test            pass in 7,839 cycles                   66 s compile, 1,622 s run
 E, 573,500 cells         Reset from unknown values pass, 51 outputs known and at their    63 s compile, 85 s run
                                                    reset values in 208 cycles, 8 of them
                                                    in reset
@@ -490,13 +461,16 @@ Before C, 634,725 cells  Reset from unknown values pass, as on D                
 Before C                 Top-level test            pass in 7,839 cycles                   77 s compile, 2,065 s run
 ======================== ========================= ====================================== =========================
 
-``make netlist`` passed on the netlist of E in 1,902 s, on the netlist of D
-in 2,083 s and on the netlist from before C in 2,363 s. In each run the
-top-level test ended in the same cycle as in ``make test`` on the same RTL,
-with the same closing summary of bursts, DFI commands, ``ERR``, ``VIOL`` and
-every ``MAXLAT``. The run on E used the check before it also failed on an
-error exit of the test's process, and its results file shows the test
-passed.
+``make netlist`` passed on the netlist of F in 1,847 s, on the netlist of E
+in 1,902 s, on the netlist of D in 2,083 s and on the netlist from before C
+in 2,363 s. In each run the top-level test ended in the same cycle as in
+``make test`` on the same RTL, with the same closing summary of bursts, DFI
+commands, ``ERR``, ``VIOL`` and every ``MAXLAT``. The run on E used the
+check before it also failed on an error exit of the test's process, and its
+results file shows the test passed. The runs on E and earlier netlists
+checked 51 outputs, because ``dfi_wrdata`` and ``dfi_wrdata_mask`` joined
+the check after the run on E. The run on F found the source hashes recorded
+beside the netlist equal to those of ``rtl/bfy_dmc.f`` and its files.
 
 The Icarus compile of the full netlist needs about 6 GB, and the test then
 runs in about 2 GB. In an earlier run on the netlist of D, beside a layout

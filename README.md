@@ -129,7 +129,7 @@ command fails when any of them does.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks (the NoC also at the 2 by 2 mesh), waivers in `rtl/lint/` |
 | `make elab` | Yosys elaboration of both blocks, failing on latches, loops, undriven or multiply driven nets, and on a path through `bfy_sched` from an input to an output that meets no flop |
-| `make test` | Unit testbenches and the top-level cocotb suites of both blocks on Verilator, with the environments' and the models' pytest suites, and the system test of the NoC with one controller |
+| `make test` | Unit testbenches and the top-level cocotb suites of both blocks on Verilator (the NoC's also at the 2 by 2 mesh), with the environments' and the models' pytest suites, and the system test of the NoC with one controller |
 | `make coverage` | Line and branch coverage and the test plan's cover points, over the unit and top-level testbenches |
 | `make formal` | SymbiYosys proofs on the scheduler at two requestors and four banks, with their simulation run |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` and the rows of `dv/noc/mutants/mutants.tsv` marked for CI, each against its catching test or its eqy proof |
@@ -207,12 +207,12 @@ are also listed in `dv/known_issues.txt`.
 | Latency bound, 8 requestors, 50% row hits, 20% writes, random and adversarial | no access over its class bound | no violation counted, every `MAXLAT` within its bound | `make test` (`test_model_bounds`) |
 | Tightness of the closed-write bound, worst constructed pattern, each requestor | at least 90% | requestors 0 to 7: 90.6%, 93.4%, 90.7%, 90.2%, 91.7%, 92.0%, 91.7%, 90.1% (203 of 224 to 246 of 273 cycles, reset parameter set) | `make test` (`test_closed_write_tightness`) |
 | Data-bus utilization, all ports streaming row-hit reads, reset partition | at least 60% | 72.9% | `make test` (`test_row_hit_read_utilization`) |
-| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design +763.5 ps WC setup and +35.9 ps WC hold after synthesis (573,500 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed on today's RTL with 0 DRC violations at +83.4 ps WC setup, +82.4 ps WC hold, +1,044.5 ps BC setup and +36.4 ps BC hold, so every unit passes | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
+| Clock, ASAP7 slow corner | 366.7 MHz (2,727 ps) | full design on the release RTL +806.7 ps WC setup and +35.9 ps WC hold after synthesis (571,877 cells); AXI port, read data path, write data path, register file, APB bridge and latency monitor routed with no negative slack at WC and BC (write data path +44.3 ps WC setup, port +113.5 ps); scheduler routed on the release RTL with 0 DRC violations at +83.4 ps WC setup, +82.4 ps WC hold, +1,044.5 ps BC setup and +36.4 ps BC hold, so every unit passes | `make synth`; `syn/run_flow.sh pnr` (part of `make pnr`) |
 | RTL line coverage | 90% | 100.0% (478 of 478 points) | `make test coverage` |
 | RTL branch coverage | 90% | 100.0% (528 of 528 points) | `make test coverage` |
 | Test plan cover points | all | 85 of 85 | `make test coverage` |
 | Scheduler proofs, two requestors and four banks | timing legality and bounded progress proved | 15 of 15 proof tasks pass with no depth limit, progress bound 300 cycles from generator entry, and the 4 simulation runs of the same properties pass | `make formal` |
-| Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass: 51 control outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 573,500 cells) | `make netlist` |
+| Synthesized netlist of the full design | leaves reset with every control output known from unknown values, and passes one top-level test | pass on the release RTL: 53 control and data outputs known in 208 cycles, `test_smoke.test_bringup_two_ports` passes in 7,839 cycles (Icarus, 571,877 cells) | `make netlist` |
 | Murphi models | no error, under 5 minutes | both pass, 756,917 and 392,093 states in 43 s and 30 s | `make model` |
 | Mutants | every one caught or proved equivalent, at most two waived | 30 rows: 26 caught by tests, 4 proved equivalent with eqy (rows 16, 18, 21 and 25), none waived | `make mutants` |
 
@@ -220,7 +220,7 @@ are also listed in `dv/known_issues.txt`.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Flow bound, all 32 connections loaded by random traffic, reset, uneven and shortest (period 8) schedules | no flit over its flow bound | no flit over its bound on any of the three schedules, link checker and reference model clean | `make test` (`test_connections.test_all_connections_random`) |
+| Flow bound, all 32 connections loaded by random traffic, reset, uneven and shortest (period 8) schedules | no flit over its flow bound | no flit over its bound on any of the three schedules, link checker, reference model and checker modules clean | `make test` (`test_connections.test_all_connections_random`) |
 | Tightness, constructed worst pattern per flow, reset schedule | at least 90% of every flow's bound | 100% on each of the 64 flows (request bounds 35 to 38 cycles, response bounds 25 to 28) | `make test` (`test_tightness.test_worst_pattern_reaches_bound`) |
 | System: eight requestors streaming row-hit reads through the NoC to one controller | data bus at least 60% busy, every access within its composed bound, no controller violation | 74.9% busy, worst access 79 of its 229-cycle composed bound, controller `VIOL_CNT` all zero | `make test` (`test_system.test_system_row_hit_read_utilization`) |
 | System: one master holding RREADY low for 4,000 cycles through the NoC | other requestors within their bounds | all within, NoC flow latencies 14 to 17 cycles against bounds of 25 to 38 | `make test` (`test_system.test_system_rready_held_low`) |
@@ -235,10 +235,8 @@ are also listed in `dv/known_issues.txt`.
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not yet built for both blocks, with the reason for each.
 
-The controller has no open entry. The scheduler now takes the bank open
-state of its refresh busy flags from before the initialization clear, which
-removed the input path that missed WC setup by 4.9 ps, and every unit
-passes `make pnr` on today's RTL.
+The controller has no open entry. Every unit passes `make pnr`, and the
+full design's `make synth` and `make netlist` pass on the release RTL.
 
 For the NoC, no unit has been laid out yet, `bfy_noc_top` has not been
 synthesized as a whole (about 1.7 million cells), NoC coverage and NoC
