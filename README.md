@@ -151,25 +151,24 @@ Every runner sizes its worker pool from `nproc`, so a run under `taskset`
 or in a container with fewer CPUs uses only those.
 
 `.ci/run` was timed from a clean clone with an empty HOME on today's tree,
-on 5 CPUs (`taskset -c 0-4`) of a machine that was running the scheduler's
-layout beside it, and every target passed. The figures are therefore
-upper bounds for an idle machine. On an earlier tree without the NoC, on 6 idle CPUs, the whole run
-took 1,598 s.
+on 8 CPUs, and every target passed. For its first 10 minutes the netlist
+check of `make netlist` ran beside it on one CPU. On a machine with fewer
+CPUs the run takes longer.
 
-| Target, 5 shared CPUs | Time |
+| Target, 8 CPUs | Time |
 |---|---|
-| Package installation, `make lint` and `make elab` (both blocks) | 167 s |
-| `make test`, unit runners of both blocks, the controller's built with coverage | 633 s |
-| `make test`, environment pytest suite | 30 s |
-| `make test`, model pytest suite with the bound calculator | 569 s |
-| `make test`, controller top level with its build | 988 s |
-| `make test`, NoC top level with its build and its pytest suites | 762 s |
-| `make test`, NoC system test with its build | 444 s |
-| `make coverage`, from the test data (100.0% of lines and branches) | 10 s |
-| `make formal` | 182 s |
-| `make mutants`, 30 controller rows with 4 eqy proofs | 914 s |
-| `make mutants`, the 15 NoC rows marked for CI | 324 s |
-| Whole run | 5,024 s |
+| Package installation, `make lint` and `make elab` (both blocks) | 102 s |
+| `make test`, unit runners of both blocks, the controller's built with coverage | 181 s |
+| `make test`, environment pytest suite | 13 s |
+| `make test`, model pytest suite with the bound calculator | 258 s |
+| `make test`, controller top level with its build | 303 s |
+| `make test`, NoC top level with its builds at both meshes and its pytest suites | 390 s |
+| `make test`, NoC system test with its build | 196 s |
+| `make coverage`, from the test data (100.0% of lines and branches) | 4 s |
+| `make formal` | 96 s |
+| `make mutants`, 30 controller rows with 4 eqy proofs | 426 s |
+| `make mutants`, the 15 NoC rows marked for CI | 163 s |
+| Whole run | 2,132 s |
 
 The bound calculator now computes the closed bounds of its shorter-tRCD
 sweep once per parameter set and run and shares them between every
