@@ -49,7 +49,10 @@ MESH_MODULES = {"test_mesh2x2": (2, 2)}
 
 
 def model_dir_of(module):
-    mesh = MESH_MODULES.get(module)
+    return mesh_model_dir(MESH_MODULES.get(module))
+
+
+def mesh_model_dir(mesh):
     return MODEL_DIR if mesh is None else f"{MODEL_DIR}_{mesh[0]}x{mesh[1]}"
 
 
@@ -486,9 +489,8 @@ def main():
         testbench = os.path.join(NOC_DIR, "tb", "bfy_noc_tb.sv")
 
         # Build each mesh that a selected module needs
-        for folder in sorted({model_dir_of(module) for module in modules}):
-            mesh = next((MESH_MODULES[module] for module in modules
-                         if module in MESH_MODULES and model_dir_of(module) == folder), None)
+        for mesh in sorted({MESH_MODULES.get(module) for module in modules}, key=str):
+            folder = mesh_model_dir(mesh)
             model_dir = os.path.join(build_dir, folder)
             try:
                 if args.reuse_build and os.path.exists(os.path.join(model_dir, args.toplevel)):

@@ -74,10 +74,10 @@ def shortest_schedule(mesh=None):
     return schedule, floor, impossible
 
 
-def case(name, mesh=None):
+def case(name):
     """A committed schedule of dv/noc/tests/cases, the reset schedule or the even schedule of the 2 by 2 mesh"""
     if name == "reset":
-        return reset_schedule(mesh)
+        return reset_schedule()
     if name == "even_2x2":
         return even_schedule(Mesh(*MESH_2X2))
     return load_schedule(name)
