@@ -694,16 +694,15 @@ meets its wait.
 while ``STATUS.DRAINED`` is set. Otherwise the write ends with PSLVERR and
 starts nothing. A second initialization first clears ``STATUS.INIT_DONE``
 and closes the ports. It drives ``dfi_reset_n`` and ``dfi_cke`` low from the
-cycle in which ``dfi_init_start`` rises, two cycles after the core cycle of
-its ``INIT_START`` write, so the DRAM content is lost. It then runs every
-step.
+cycle in which ``dfi_init_start`` rises, so the DRAM content is lost. It then
+runs every step.
 
 Every wait ends in the first cycle ``e`` with ``4 e >= 4 d + W`` and
 ``e >= d + 1``, where ``d`` is the cycle of the event it is counted from and
 ``W`` the wait in clocks (``T_RESET_CYC`` and ``T_CKE_CYC`` count cycles, and
-a value of 0 acts as 1). ``dfi_init_start`` is high from the cycle after the
-start until ``I``. Step 7 uses the value that ``CTRL.TRAIN_EN`` holds in
-the cycle before the waits of step 6 end.
+a value of 0 acts as 1). ``dfi_init_start`` is high from two cycles after
+the core cycle of the ``INIT_START`` write until ``I``. Step 7 uses the value
+that ``CTRL.TRAIN_EN`` holds in the cycle before the waits of step 6 end.
 
 Refresh
 ~~~~~~~
