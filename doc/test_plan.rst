@@ -920,11 +920,12 @@ These rules of the area are still not tested at the top level:
   would take about 255,000 cycles and 5.2 minutes of traffic, well over
   the 3 minutes a top-level test may take in CI, so the case is tested only
   by ``test_lat_mon.monitor_violation_count_saturation``.
-* ``MON_CLEAR`` in the same cycle as an update. The specification does not
-  give the cycle in which an APB write takes effect in the core, so a test
-  cannot place it from the ports. ``dfi_init_start`` shows that cycle only
-  for an accepted ``INIT_START``, which is accepted only before the first
-  initialization or while drained, when no update can fall in its cycle.
+* ``MON_CLEAR`` in the same cycle as an update. The specification places
+  the core cycle of an APB write only within the window of the transfer
+  (Registers), so a test cannot place it from the ports. ``dfi_init_start``
+  shows that cycle only for an accepted ``INIT_START``, which is accepted
+  only before the first initialization or while drained, when no update can
+  fall in its cycle.
   ``test_spec_monitor.test_mon_clear_among_updates`` tests the nearest case
   and cannot tell a kept update of the clear's own cycle from a clear one
   cycle later. ``test_lat_mon.monitor_enable_and_clear`` tests the
@@ -1142,11 +1143,16 @@ which ``apb_psel`` is high for the ``CTRL`` write and no later than the
 cycle in which that write completes, and its PREA is in the first cycle from
 ``S + 3`` at which every bank allows a PRE (Reconfiguration). With every bank
 idle and no refresh near, the test expects PREA from 4 cycles after the
-write's first cycle to 3 cycles after its handshake. The handshake completes
-at a ``pclk`` edge, which the test places in the cycle of its last ready
-sample or in the next one. For initialization ``dfi_init_start`` rises in
-the cycle after the write's core cycle, so the test requires the rise from
-2 cycles after the write's first cycle to the cycle after its handshake.
+first cycle in which it samples ``apb_psel`` high to 3 cycles after the
+handshake. For initialization ``dfi_init_start`` rises two cycles after the
+write's core cycle, so the test requires the rise from 2 cycles after that
+first sample to 2 cycles after the handshake. The handshake completes at a
+``pclk`` edge, which the test places in the cycle of its last ready sample
+or in the next one. The test samples ``apb_psel`` at the falling edge of
+``clk``, so its first sample is in the write's first cycle or in the one
+after it. In the first case the rise window starts a cycle earlier than the
+specification allows, and in the second the PREA window starts a cycle later
+than it allows. This was found by reasoning.
 
 .. list-table::
    :header-rows: 1
@@ -1189,8 +1195,8 @@ the named tests as the only evidence for them:
 * Age order across cycles, age order within a cycle where neither entry
   clock is known exactly, and the class of an access (the reference
   model tests).
-* The cycle of the ``dfi_init_start`` rise after the ``CTRL`` write, which
-  follows the write's core cycle. No port shows that cycle, so
+* The cycle of the ``dfi_init_start`` rise after the ``CTRL`` write, two
+  cycles after the write's core cycle. No port shows that cycle, so
   ``test_spec_phy_timing.test_ctrl_write_crossing`` checks the window the
   specification gives for it (Registers).
 * Zero write data between bursts, checked only in
@@ -1440,16 +1446,16 @@ Findings of the saturation and refresh queue tests.
   rose a cycle after that. The monitor now sets ``VIOL`` with the count,
   the specification gives the ``irq`` timing (Interrupt), and the test
   passes (design review F6).
-* A refresh that falls due while one is pending and another is held is a
+* A refresh that falls due while two earlier ones wait for their REF is a
   configuration error under the specification, which ``a_queue_bound``
   reports. ``test_refresh.test_refresh_due_with_two_owed`` and
   ``test_refresh.test_refresh_delay_saturates`` pass in the build without
   the checker, and ``test_refresh.test_queue_bound_at_third_due`` passes
   under it (see Refresh configuration errors).
-* The specification does not say in which order a REF and a due cycle of
-  the same cycle count. ``test_refresh.test_ref_in_due_cycle_with_one_owed``
-  takes the REF as placed first, so the refresh falling due is held and
-  served, and the design agrees.
+* A REF on DFI in the due cycle of another refresh counts first (Refresh).
+  ``test_refresh.test_ref_in_due_cycle_with_one_owed`` takes the REF as
+  placed first, so the refresh falling due waits and is served, and the
+  design agrees.
 * ``REF_MAX`` is now called saturating in the register table, like
   ``MAXLAT`` and ``VIOL_CNT``. ``test_refresh.test_refresh_delay_saturates``
   expects the engine's 16-bit delay output to saturate at 65,535, and it

@@ -266,8 +266,8 @@ async def test_ctrl_write_crossing(dut):
         if len(writes) != 1 or len(rises) != count + 1:
             problems.append(f"{what}: {len(writes)} accepted INIT_START writes and {len(rises) - count} rises")
             return
-        # Expect the rise in the cycle after the core cycle, which follows the first cycle and comes by the handshake
-        low, high = writes[0]["presented"] + 2, handshake_cycle(writes[0]) + 1
+        # Expect the rise two cycles after the core cycle, which follows the first cycle and comes by the handshake
+        low, high = writes[0]["presented"] + 2, handshake_cycle(writes[0]) + 2
         env.log.info("%s: CTRL write presented in cycle %d, last ready in %d, dfi_init_start rises in %d",
                      what, writes[0]["presented"], writes[0]["done"], rises[-1])
         if not low <= rises[-1] <= high:

@@ -43,7 +43,7 @@ TESTS = [
     "test_queued_refresh_delay",
     "test_ref_in_due_cycle_with_one_owed",
 ]
-# A refresh that falls due while one is pending and another is held is a
+# A refresh that falls due while two earlier ones wait for their REF is a
 # configuration error, which a_queue_bound reports by stopping the simulation.
 # These tests drive that error to check how the engine drops the refresh, so
 # they run in a second build without the checker.

@@ -388,8 +388,8 @@ def expect_run(env, t0, last, reseqs):
     PRE flags allow it. One that falls due later in the wait drains first.
 
     A refresh that falls due while two earlier ones still wait for their REF
-    is never served, because at most one is held behind the pending one. A
-    REF in its due cycle counts as placed before it. The reported delay
+    is dropped and never served. A REF in its due cycle counts as placed
+    before it. The reported delay
     saturates at the 16 bits of REF_MAX.
     """
     timing = env.timing
