@@ -9,9 +9,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/sva/*.sv"
 // last bit of that vector is the asynchronous reset of the flops it serves.
 // The lint takes the vector as one net. The chain is cleared by its own input,
 // its lower bits feed only the next bit, and its output is used only as a
-// reset.
-lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_dmc_top.u_core_reset_sync.stage_q'"
-lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_dmc_top.u_apb_bridge.u_core_reset_sync.stage_q'"
+// reset. The controller and the NoC top hold the same three synchronizers.
+lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_*_top.u_core_reset_sync.stage_q'"
+lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_*_top.u_apb_bridge.u_core_reset_sync.stage_q'"
 
 // The synchronized APB reset (apb_rst_n) is also data in bfy_apb_bridge,
 // where it gates apb_launch and the request toggle enable, so that a presetn
@@ -21,7 +21,7 @@ lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped a
 // stays low until the second pclk edge after presetn is released. A flop that
 // catches the assertion near an edge therefore settles before its value is
 // used, and the core reads the toggle only through bfy_sync.
-lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_dmc_top.u_apb_bridge.u_apb_reset_sync.stage_q'"
+lint_off -rule SYNCASYNCNET -file "*/bfy_reset_sync.sv" -match "Signal flopped as both synchronous and async: 'bfy_*_top.u_apb_bridge.u_apb_reset_sync.stage_q'"
 
 // The shared package serves every build, and no one build uses all of it.
 lint_off -rule UNUSEDPARAM -file "*/bfy_pkg.sv"
