@@ -558,7 +558,7 @@ class NocEnv:
             self.links.allow_restart(schedule)
 
         # The counters restart at T0 = W + walk, with W inside the CTRL write
-        walk = self.walk_cycles(schedule.period) + 4
+        walk = self.start_walk = self.walk_cycles(schedule.period) + 4
         self.start_schedule = (schedule, chan_pos)
         self.start_lower = self.cycle + walk if expect_pass else float("inf")
         self.restart_cycle = None
@@ -582,8 +582,7 @@ class NocEnv:
                           schedule.name, *self.start_write_cycles, self.restart_cycle)
             if self.restart_cycle is None or self.restart_cycle > upper:
                 self.model.error(self.cycle, f"slot counters restarted in cycle {self.restart_cycle}, expected in "
-                                             f"{self.start_lower} to {upper} (T0 = W + "
-                                             f"{self.walk_cycles(schedule.period) + 4})")
+                                             f"{self.start_lower} to {upper} (T0 = W + {self.start_walk})")
         else:
             self.model.stop()
             self.links.restart_allowed = False
